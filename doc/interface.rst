@@ -1,0 +1,766 @@
+Slothbear-PFC interface specification
+=====================================
+
+Slothbear-PFC is the admission and flow-control engine of one switch pipe.
+For every packet it decides whether the cells are charged to the PG minimum,
+the shared pool, PG headroom or the global headroom pool, or are dropped.
+It keeps the buffer counters, raises and refreshes PFC XOFF and XON requests
+toward the MACs, and answers releases by draining the counters again.
+This document specifies what is seen at the ports and registers.
+It is the reference for the transaction-level model and the tests.
+
+The block is parameterized by ``NUM_PORTS`` (default 16) and ``NUM_PRIOS``
+(default 8).
+A priority group (PG) is an ingress port and priority, with index
+``pg = port * NUM_PRIOS + prio``.
+An egress queue is an egress port and traffic class, with index
+``queue = port * NUM_PRIOS + tc``.
+The traffic class is the egress priority.
+The buffer holds 32,768 cells (``BUFFER_CELLS``), and every counter is
+16 bits wide.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, and one active-low asynchronous reset,
+``rst_n``.
+A clock *c* is the period between two rising edges.
+An input is *presented at c* when it is sampled at the edge that ends *c*.
+An output *at c* is the value it holds during *c*.
+
+The release of ``rst_n`` is synchronized by two flops.
+``ready`` is low while ``rst_n`` is asserted and for the three clocks after
+its release edge has been sampled, then rises.
+The first clock with ``ready`` high is a normal clock: requests presented in
+it are taken.
+
+While ``ready`` is low the block takes no admission, release or credit-return
+lane, holds ``rx_tready`` low, drives every ``pfc_req_valid`` low, gives no
+response on any lane, and holds ``pready`` low, so an APB transfer waits.
+Reset clears every counter, watermark, PG state, timer and pending request,
+and sets every register to its reset value.
+Requests in flight when reset is asserted get no response.
+
+The block has one clock domain, so a reset of the block is the only reset.
+
+Top-level ports
+---------------
+
+Lane fields are packed by lane: field *f* of lane *k* is
+``f[k*W +: W]``, where *W* is the field width.
+Per-port and per-queue vectors are packed the same way by index.
+Every lane is independent, and all three lanes may be valid in every clock.
+
+.. list-table:: Admission lanes
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``adm_req_valid``
+     - in
+     - 3
+     - request on the lane
+   * - ``adm_req_in_port``
+     - in
+     - 3 x PORT_W
+     - ingress port
+   * - ``adm_req_prio``
+     - in
+     - 3 x PRIO_W
+     - ingress priority, which selects the PG
+   * - ``adm_req_eg_port``
+     - in
+     - 3 x PORT_W
+     - egress port
+   * - ``adm_req_tc``
+     - in
+     - 3 x PRIO_W
+     - traffic class, which selects the egress queue
+   * - ``adm_req_cells``
+     - in
+     - 3 x 8
+     - length in cells, 1 to 63 are valid
+   * - ``adm_rsp_valid``
+     - out
+     - 3
+     - response, exactly 4 clocks after the request on the same lane
+   * - ``adm_rsp_admit``
+     - out
+     - 3
+     - the packet is admitted
+   * - ``adm_rsp_bucket``
+     - out
+     - 3 x 2
+     - bucket charged when admitted, 0 when dropped
+   * - ``adm_rsp_reason``
+     - out
+     - 3 x 3
+     - drop reason, 0 when admitted
+
+.. list-table:: Release lanes
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``rel_req_valid``
+     - in
+     - 3
+     - release on the lane
+   * - ``rel_req_in_port``, ``rel_req_prio``
+     - in
+     - 3 x PORT_W, 3 x PRIO_W
+     - the PG the packet was charged to
+   * - ``rel_req_eg_port``, ``rel_req_tc``
+     - in
+     - 3 x PORT_W, 3 x PRIO_W
+     - the egress queue the packet leaves
+   * - ``rel_req_cells``
+     - in
+     - 3 x 8
+     - length in cells, 1 to 63 are valid
+   * - ``rel_req_ect``
+     - in
+     - 3
+     - the packet is ECN capable
+   * - ``rel_req_discard``
+     - in
+     - 3
+     - the packet is discarded, not transmitted
+   * - ``rel_rsp_valid``
+     - out
+     - 3
+     - response, exactly 6 clocks after the release on the same lane
+   * - ``rel_rsp_ce``
+     - out
+     - 3
+     - mark the packet CE (held low until ECN marking is built)
+   * - ``rel_rsp_uflow``
+     - out
+     - 3
+     - the release drained less than its length, or had a bad length
+
+.. list-table:: Credit returns, MAC Control receive, PFC requests and eligibility
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``crd_ret_valid``, ``crd_ret_port``, ``crd_ret_tc``, ``crd_ret_cells``
+     - in
+     - 3, 3 x PORT_W, 3 x PRIO_W, 3 x 8
+     - TX FIFO credit returns (not built yet, ignored)
+   * - ``rx_tvalid``, ``rx_tdata``, ``rx_tkeep``, ``rx_tlast``
+     - in
+     - 1, 64, 8, 1
+     - AXI4-Stream of MAC Control frames (not built yet)
+   * - ``rx_tuser``
+     - in
+     - PORT_W + 1
+     - receiving port in the low bits, bad-frame flag in the top bit
+   * - ``rx_tready``
+     - out
+     - 1
+     - held low until the receive parser is built
+   * - ``pfc_req_valid``
+     - out
+     - NUM_PORTS
+     - a PFC frame is requested on the port
+   * - ``pfc_req_ready``
+     - in
+     - NUM_PORTS
+     - the MAC takes the request in this clock
+   * - ``pfc_req_cev``
+     - out
+     - NUM_PORTS x NUM_PRIOS
+     - class-enable vector of the frame
+   * - ``pfc_req_time``
+     - out
+     - NUM_PORTS x NUM_PRIOS x 16
+     - time of each class in quanta, class *i* of port *p* at
+       ``[(p*NUM_PRIOS+i)*16 +: 16]``
+   * - ``egr_eligible``, ``egr_flush``
+     - out
+     - NUM_QUEUES each
+     - per egress queue (not built yet, held low)
+
+.. list-table:: APB4 slave and status
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``paddr``
+     - in
+     - 16
+     - byte address, bits 1:0 ignored
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``, ``pstrb``
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - ignored
+   * - ``pready``, ``prdata``, ``pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 completion
+   * - ``ready``
+     - out
+     - 1
+     - the block is out of reset
+   * - ``irq``
+     - out
+     - 1
+     - an enabled interrupt cause is latched
+
+.. list-table:: Encodings
+   :header-rows: 1
+
+   * - field
+     - value
+     - meaning
+   * - bucket
+     - 0, 1, 2, 3
+     - PG minimum, shared pool, PG headroom, global headroom
+   * - reason
+     - 0
+     - admitted
+   * - reason
+     - 1
+     - bad length (0 or above 63 cells)
+   * - reason
+     - 2
+     - ingress port disabled
+   * - reason
+     - 3
+     - buffer full
+   * - reason
+     - 4
+     - lossy PG over its limits
+   * - reason
+     - 5
+     - lossless PG over headroom and global headroom
+
+Processing order
+----------------
+
+The block behaves as if it handled one clock at a time.
+At each clock it takes the state left by all earlier clocks and resolves the
+admission lanes in lane order, so lane 1 sees the charge of lane 0 and lane 2
+sees both.
+It resolves the release lanes in lane order on the same starting state.
+Admissions and releases presented in the same clock do not see each other.
+Both sets of changes are then applied.
+Every admission and release sees every admission and release presented in any
+earlier clock, although its effect on the counters is still in the pipeline.
+
+The *view* of a lane is this state: the effect of every request of earlier
+clocks, plus the earlier lanes of its own kind in its own clock.
+The rules below are stated on the view.
+
+The *committed state* at clock *c*, written C(c), is the effect of every
+admission and release presented at clocks up to *c - 4*.
+It is what the counter registers read over APB show, and what PFC transmit
+compares with its thresholds.
+
+Admission
+---------
+
+A request presented at *t* is answered on the same lane at *t + 4*.
+The checks run in this order, and the first that applies decides:
+
+1. A length of 0 or above 63 is dropped with reason 1.
+2. A request whose ingress port is disabled is dropped with reason 2.
+3. A request for which T + n would exceed 32,768 is dropped with reason 3,
+   where T is the buffer total in the view and n the length.
+4. The packet is charged whole to the first bucket that takes it, in the
+   order of the table below.
+5. Otherwise it is dropped with reason 4 on a lossy PG and 5 on a lossless PG.
+
+A dropped request charges nothing.
+
+.. list-table:: Charging
+   :header-rows: 1
+
+   * - order
+     - bucket
+     - takes the packet when
+     - lossy PG
+   * - 1
+     - PG minimum
+     - M + n <= MinLimit
+     - yes
+   * - 2
+     - shared
+     - n <= F and S + n <= alpha x F
+     - yes
+   * - 3
+     - PG headroom
+     - H + n <= HeadroomLimit
+     - no
+   * - 4
+     - global headroom
+     - GU + n <= GlobalHeadroomSize
+     - no
+
+M, S, H and G are the PG's minimum, shared, headroom and global-headroom
+counters in the view.
+U is the shared count of the PG's service pool, F = PoolSize - U is the
+pool's free space (negative when a pool size was lowered below its use), and
+GU is the use of the global headroom pool.
+The thresholds, limits and sizes are those active at the clock the request is
+presented.
+
+Alpha is 2^e with e = a - 7, where a is the 4-bit alpha code of the PG.
+Codes 0 to 10 give alpha 1/128 to 8, and codes 11 to 15 act as 10.
+The shared test is exact, with no rounding:
+
+* for e >= 0: n <= F and (S + n) <= F x 2^e
+* for e < 0: n <= F and (S + n) x 2^(-e) <= F
+
+An admitted packet adds n to its bucket counter, to its egress queue depth and
+to the buffer total T.
+A shared charge also adds n to its pool's U, and a global headroom charge adds
+n to both the PG's G and the pool's GU.
+
+The PG's service pool is the pool its shared cells were charged to.
+After reset it is the pool of the PG's active threshold set.
+A PG follows a new pool of its active set at the end of a clock *c* in which
+its committed shared count S in C(c) is zero and no admission request for the
+PG was presented at clocks *c - 3* to *c*.
+Every shared cell therefore leaves the pool it entered.
+
+The response carries ``admit``, the bucket and the reason.
+A dropped request on a lossless PG with reason 3 or 5 latches the lossless-drop
+interrupt cause.
+
+Release
+-------
+
+A release presented at *t* is answered on the same lane at *t + 6*.
+A release of n cells drains its PG in the reverse order of the charge, each
+part as far as its count in the view allows:
+
+1. the PG's global headroom share G, which also leaves GU,
+2. the PG's headroom H,
+3. the PG's shared count S, which also leaves U of the PG's service pool,
+4. the PG's minimum M.
+
+The release subtracts min(n, Q) from its egress queue depth Q, and the cells
+drained from the PG from the buffer total.
+When the PG yields less than n cells, or the queue holds less than n, the
+counters clamp at zero and the response has ``rel_rsp_uflow`` set.
+A release with a length of 0 or above 63 changes nothing and also has
+``rel_rsp_uflow`` set.
+Either case latches the release-underflow interrupt cause.
+Releases are processed on every port, enabled or not, and whether or not they
+are discards.
+``rel_rsp_ce`` is low until ECN marking is built.
+
+Counters and watermarks
+-----------------------
+
+Conservation holds in C(c) at every clock: the buffer total equals the sum of
+every PG's M, S, H and G, equals the sum of every queue depth when no release
+has underflowed, and equals the sum of the pool counts U, the global headroom
+use GU and every PG's M and H.
+
+Watermarks keep the peak of a counter in the committed state.
+A watermark *w* of value V follows w(c+1) = max(w(c), V(c)).
+A PG's headroom watermark follows H + G.
+The watermarks are the PG headroom (128), the queue depth (128), the pool use
+(4), the global headroom use and the buffer total.
+
+Writing WM_CLEAR restarts the selected watermarks.
+For a write that completes at clock *w*, each selected watermark takes
+w(w+2) = V(w+1) and follows the rule above from there.
+
+PFC transmit
+------------
+
+Every lossless PG has a state, XON or XOFF, which is XON after reset.
+A lossy PG is always XON and never appears in a request.
+
+The PG's level is L = S + H + G in the committed state.
+An admission *event* is raised for an admitted packet of a lossless PG that
+is charged to PG headroom or global headroom, or is charged to shared with
+S + H + G + n >= XoffThreshold in its view.
+An admission presented at *t* raises its event at clock *t + 3*.
+
+The state at clock *c + 1* follows from clock *c*:
+
+* a PG that is not lossless at *c* is XON;
+* a PG with an event at *c*, or with L >= XoffThreshold at *c*, is XOFF;
+* an XOFF PG with L <= XonThreshold and H + G = 0 at *c* becomes XON;
+* otherwise the state is kept.
+
+A port is *enabled* when its PORT_ENABLE bit is set and the port mode has it
+(every port in 16 x 50G, the even ports in 8 x 100G, ports 0 and 8 in
+2 x 400G; the mask is cut to ``NUM_PORTS``).
+
+Each PG also keeps two flags.
+*Send-XOFF* says that the PG's XOFF must reach the MAC without waiting for
+the gap.
+*XON-owed* says that an XON for the PG is still to be sent.
+
+* Send-XOFF at *c + 1* is set when the PG is XOFF at *c + 1* and it was XON
+  at *c*, or its port was not enabled at *c*, or send-XOFF was set at *c* and
+  the frame taken at *c* did not carry the PG as XOFF.
+* XON-owed at *c + 1* is set when the PG is lossless at *c*, XON at *c + 1*,
+  and either XOFF at *c* or XON-owed at *c* with no frame taken at *c* that
+  carried the PG as XON.
+
+A PG whose port is disabled keeps send-XOFF while it is XOFF, so its XOFF is
+sent as soon as the port is enabled again.
+
+Each port keeps a gap counter and a refresh counter, both zero after reset.
+At a clock *c* with a frame taken, the gap counter loads MinGap and, when the
+frame carried an XOFF, the refresh counter loads PauseTime / 2 (rounded down).
+At other clocks the gap counter counts down by one and the refresh counter by
+the port's quanta of the clock, both stopping at zero.
+
+The request of a port at clock *c + 1* is computed from clock *c*, with the
+flags, gap and refresh count taken after the frame taken at *c*:
+
+* PG *i* is *offered as XOFF* when it is lossless and XOFF.
+* PG *i* is *offered as XON* when it is lossless, XON, XON-owed, has
+  L <= XonThreshold, and no admission of the PG commits at *c* (an admission
+  presented at *c - 3* that was charged to shared, headroom or global
+  headroom).
+* The request is *urgent* when any PG of the port has send-XOFF.
+* The request is *due* when the gap counter is zero and any PG is offered as
+  XON, or any PG is offered as XOFF and the refresh counter is zero.
+* ``pfc_req_valid`` is high when the port is enabled and the request is urgent
+  or due.
+* While valid, bit *i* of ``pfc_req_cev`` is set for every PG offered as XOFF
+  or XON, its time is PauseTime for XOFF and zero for XON, and the other
+  classes carry zero.
+  While not valid, the vector and the times are zero.
+
+The MAC takes a frame at a clock in which ``pfc_req_valid`` and
+``pfc_req_ready`` are both high, and the frame carries the vector and times
+of that clock.
+The MAC may hold ``pfc_req_ready`` low for any time.
+``pfc_req_valid`` may fall without a frame being taken when nothing is left
+to send, and the contents of a pending request follow the state every clock,
+so a newer state merges into it.
+
+A newly XOFF PG, or a PG in XOFF on a port that becomes enabled, is never
+held by the gap.
+An admission presented at *t* that raises an event sets the PG's XOFF at
+*t + 4*, and the request carrying it is valid at *t + 5*.
+The latency budget is 6 clocks, from the admission presented at *t* to the
+first clock with ``pfc_req_valid`` high and the PG's bit set with a nonzero
+time.
+An XON bit at clock *c + 1* implies that the PG's level in C(c + 1) is at or
+below the XonThreshold of clock *c*.
+
+PauseTime must be 2 or more.
+A PG that a commit makes lossy while in XOFF leaves XOFF without an owed XON,
+so its partner's pause runs out by the partner's timer.
+
+Port quantum tick
+-----------------
+
+Each port has a phase accumulator with 24 fraction bits.
+Every clock it adds the port's quanta per clock, chosen by the port mode
+(QPC_50G in 16 x 50G, QPC_100G in 8 x 100G, QPC_400G in 2 x 400G), keeps the
+fraction, and yields the integer part, 0 to 3 quanta, to the port's timers.
+The accumulators are zero after reset.
+The reset values 0x341556, 0x682AAB and 0x1A0AAAB are 625/3072, 1250/3072
+and 5000/3072 quanta per clock at 480 MHz, scaled by 2^24 and rounded up.
+
+Registers
+---------
+
+The APB4 slave has 16 address bits and 32-bit registers.
+Every transfer has exactly one wait state: ``pready`` is low in the first
+access clock and high in the second, with ``prdata`` and ``pslverr``.
+A write takes effect at the end of the clock in which ``pready`` is high.
+A read returns the value of the first access clock.
+Fields narrower than 32 bits read zero in the unused bits, which ignore
+writes.
+``pstrb`` selects the bytes written.
+
+A transfer ends with ``pslverr`` set and changes nothing when its address is
+not in the map, or when it writes a read-only register.
+A read of a write-only register returns zero without an error.
+
+Per-port shadow banks
+~~~~~~~~~~~~~~~~~~~~~
+
+The PG thresholds are held twice.
+Firmware writes the *shadow* bank of a port.
+A write of a port mask to COMMIT copies the shadow bank of every port in the
+mask into the *active* bank at the end of the clock in which the write
+completes, so all of them change at one edge.
+An admission presented at the clock after that edge is the first to use the
+new set, and every earlier one uses the old set for every test.
+PFC transmit uses the new set from the same clock.
+
+Firmware must not commit a set in which the limits of one PG rise before the
+cells charged under the old limits of another have drained.
+The buffer total test (reason 3) keeps the cells charged within the buffer
+whatever the sets.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x534C4201
+     - block identifier
+   * - 0x0008
+     - PORT_MODE
+     - RW
+     - 0
+     - [1:0] 0 = 16 x 50G, 1 = 8 x 100G, 2 = 2 x 400G, 3 = no port
+   * - 0x000C
+     - PORT_ENABLE
+     - RW
+     - all ones
+     - one bit per port
+   * - 0x0010
+     - COMMIT
+     - WO
+     - 0
+     - one bit per port, copies those shadow banks to the active banks
+   * - 0x0014
+     - GHDRM_SIZE
+     - RW
+     - 4096
+     - [15:0] GlobalHeadroomSize in cells
+   * - 0x0018
+     - PAUSE_TIME
+     - RW
+     - 0xFFFF
+     - [15:0] XOFF time in quanta
+   * - 0x001C
+     - MIN_GAP
+     - RW
+     - 64
+     - [15:0] clocks between frames for refresh and XON
+   * - 0x0020 + 4k
+     - POOL_SIZE k
+     - RW
+     - 20480, 0, 0, 0
+     - [15:0] PoolSize of service pool k, k = 0 to 3
+   * - 0x0030
+     - QPC_50G
+     - RW
+     - 0x341556
+     - [25:0] quanta per clock, 24 fraction bits
+   * - 0x0034
+     - QPC_100G
+     - RW
+     - 0x682AAB
+     - [25:0]
+   * - 0x0038
+     - QPC_400G
+     - RW
+     - 0x1A0AAAB
+     - [25:0]
+   * - 0x0040
+     - INT_STATUS
+     - W1C
+     - 0
+     - [0] lossless drop, [1] release underflow
+   * - 0x0044
+     - INT_ENABLE
+     - RW
+     - 0
+     - same bits, ``irq`` is high while any enabled cause is latched
+   * - 0x0048
+     - WM_CLEAR
+     - WO
+     - 0
+     - [2:0] kind (0 PG headroom, 1 queue, 2 pool, 3 global headroom,
+       4 total, 7 all), [15:8] index within the kind
+   * - 0x0080 + 4p
+     - PFC_STATE p
+     - RO
+     - 0
+     - [7:0] XOFF state, [15:8] XON-owed, of the PGs of port p
+
+An interrupt cause is latched in the clock after the response that raises it,
+and an INT_STATUS write of one clears it unless it is raised again in the
+same clock.
+
+.. list-table:: Per-PG thresholds, port p, priority i
+   :header-rows: 1
+
+   * - offset
+     - name
+     - reset
+     - fields
+   * - 0x00
+     - MIN_LIMIT
+     - 32
+     - [15:0] MinLimit
+   * - 0x04
+     - HDRM_LIMIT
+     - 32
+     - [15:0] HeadroomLimit
+   * - 0x08
+     - XOFF_THR
+     - 512
+     - [15:0] XoffThreshold
+   * - 0x0C
+     - XON_THR
+     - 256
+     - [15:0] XonThreshold
+   * - 0x10
+     - PG_CFG
+     - 0x007
+     - [3:0] alpha code, [5:4] service pool, [8] lossless
+
+The shadow bank of port p and priority i is at
+``0x1000 + p x 0x200 + i x 0x20 + offset``, read and write.
+The active bank is at ``0x3000 + p x 0x200 + i x 0x20 + offset``, read only.
+Offsets 0x14 to 0x1C of each priority, and the rest of each port's 0x200
+bytes, are reserved for the ECN parameters and are not mapped yet.
+
+.. list-table:: Counters and watermarks, read only
+   :header-rows: 1
+
+   * - address
+     - name
+     - fields
+   * - 0x8000 + pg x 0x20
+     - PG_MIN
+     - [15:0] M
+   * - + 0x04
+     - PG_SHARED
+     - [15:0] S
+   * - + 0x08
+     - PG_HDRM
+     - [15:0] H
+   * - + 0x0C
+     - PG_GHDRM
+     - [15:0] G
+   * - + 0x10
+     - PG_POOL
+     - [1:0] service pool followed
+   * - + 0x14
+     - PG_HDRM_WM
+     - [15:0] peak of H + G
+   * - 0x9000 + q x 8
+     - Q_DEPTH
+     - [15:0] egress queue depth
+   * - + 0x04
+     - Q_DEPTH_WM
+     - [15:0] peak depth
+   * - 0x9400 + k x 8
+     - POOL_USED
+     - [15:0] U of pool k
+   * - + 0x04
+     - POOL_USED_WM
+     - [15:0] peak U
+   * - 0x9420
+     - GHDRM_USED
+     - [15:0] GU
+   * - 0x9424
+     - GHDRM_USED_WM
+     - [15:0] peak GU
+   * - 0x9428
+     - TOTAL
+     - [15:0] buffer total
+   * - 0x942C
+     - TOTAL_WM
+     - [15:0] peak total
+
+Addresses of PGs, queues and ports beyond the configured size are not mapped.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - on
+     - outcome
+   * - admission lanes of one clock
+     - one PG, pool, global headroom or total
+     - lane order, each sees the charges of the lanes below it
+   * - release lanes of one clock
+     - one PG, pool or queue
+     - lane order, each drains from what the lanes below it left
+   * - an admission and a release of one clock
+     - one PG, pool or queue
+     - neither sees the other, both apply
+   * - a commit and admissions
+     - one PG
+     - admissions presented up to the completing clock use the old set,
+       later ones the new set
+   * - a commit changing the service pool
+     - a PG holding shared cells
+     - the PG follows the new pool by the rule under Admission
+   * - an event and the XON condition
+     - one PG
+     - XOFF wins
+   * - a frame taken and a PG newly XOFF
+     - one port
+     - the new XOFF stays pending and is sent in the next frame, with no gap
+   * - a watermark clear and a new peak
+     - one watermark
+     - the clear restarts from the current value, which includes the peak
+   * - a port disabled with a request pending
+     - one port
+     - the request falls, XOFF PGs keep send-XOFF
+   * - APB accesses
+     - one register
+     - one transfer at a time, in order
+
+Rules for parts not yet built
+-----------------------------
+
+These rules are settled now so that the units built later keep them.
+
+Egress indexing
+  Received pause, TX FIFO credits, eligibility, flush bits and the PFC
+  watchdog are indexed by egress port and traffic class.
+  The traffic class is the egress priority, and a PFC frame received on a
+  port pauses the traffic classes of its class-enable vector.
+  The priority field of a release selects only its ingress PG.
+
+Eligibility thresholds
+  Each priority's reserved credit is compared with a reserved threshold that
+  covers what the scheduler can issue to that priority before the vector
+  reflects it.
+  The port's shared credit is compared with a separate shared threshold that
+  covers what it can issue to the whole port in that time.
+
+Credits of a disabled port
+  While an egress port is disabled its used credit is held at zero, and its
+  consumption and returns are ignored.
+  The MAC's TX FIFO of the port must be empty, with no return outstanding,
+  before the port is enabled again.
+
+Received pause
+  A frame acts only after its last beat and only when good.
+  The pause timers run on the port quantum tick and expire when the remaining
+  count is below zero, or is zero with the phase at or above the phase at
+  load.
+
+ECN
+  The marking probability is zero below Kmin, min(Pmax, (d - Kmin) x Slope)
+  up to Kmax and one at or above Kmax, with one LFSR per release lane.
+  Its polynomial, seeds and advance rule are specified when it is built.

@@ -1,0 +1,80 @@
+// included inside every module body, after its NUM_PORTS and NUM_PRIOS parameters
+
+// sizes
+localparam NUM_LANES = 3;
+localparam NUM_POOLS = 4;
+localparam NUM_PGS = NUM_PORTS * NUM_PRIOS;
+localparam NUM_QUEUES = NUM_PORTS * NUM_PRIOS;
+localparam PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+localparam PRIO_W = (NUM_PRIOS > 1) ? $clog2(NUM_PRIOS) : 1;
+localparam PG_W = PORT_W + PRIO_W;
+localparam QUEUE_W = PORT_W + PRIO_W;
+localparam POOL_W = 2;
+
+// packet lengths in cells
+localparam LEN_W = 8;
+localparam CELL_W = 6;
+localparam MAX_CELLS = 63;
+
+// counters
+localparam CNT_W = 16;
+localparam BUFFER_CELLS = 32768;
+
+// alpha code a gives alpha = 2^(a - ALPHA_ONE)
+localparam ALPHA_W = 4;
+localparam ALPHA_ONE = 7;
+localparam ALPHA_MAX = 10;
+
+// admission buckets
+localparam BUCKET_W = 2;
+localparam BUCKET_MIN = 2'd0;
+localparam BUCKET_SHARED = 2'd1;
+localparam BUCKET_HDRM = 2'd2;
+localparam BUCKET_GHDRM = 2'd3;
+
+// drop reasons
+localparam REASON_W = 3;
+localparam REASON_NONE = 3'd0;
+localparam REASON_BAD_LEN = 3'd1;
+localparam REASON_PORT_OFF = 3'd2;
+localparam REASON_BUF_FULL = 3'd3;
+localparam REASON_LOSSY = 3'd4;
+localparam REASON_LOSSLESS = 3'd5;
+
+// pipeline latencies in clocks
+localparam ADM_LATENCY = 4;
+localparam REL_LATENCY = 6;
+
+// port modes
+localparam MODE_W = 2;
+localparam MODE_16X50G = 2'd0;
+localparam MODE_8X100G = 2'd1;
+localparam MODE_2X400G = 2'd2;
+
+// pfc
+localparam TIME_W = 16;
+localparam FRAC_W = 24;
+localparam QPC_W = 26;
+localparam QPC_50G = 26'h0341556;
+localparam QPC_100G = 26'h0682AAB;
+localparam QPC_400G = 26'h1A0AAAB;
+localparam YIELD_W = 2;
+
+// mac control receive stream
+localparam RX_DATA_W = 64;
+localparam RX_KEEP_W = 8;
+localparam RX_USER_W = PORT_W + 1;
+
+// apb
+localparam APB_ADDR_W = 16;
+localparam APB_DATA_W = 32;
+localparam APB_STRB_W = 4;
+
+// watermark kinds for a clear
+localparam WM_KIND_W = 3;
+localparam WM_PG_HDRM = 3'd0;
+localparam WM_QUEUE = 3'd1;
+localparam WM_POOL = 3'd2;
+localparam WM_GHDRM = 3'd3;
+localparam WM_TOTAL = 3'd4;
+localparam WM_ALL = 3'd7;
