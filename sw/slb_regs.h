@@ -1,0 +1,155 @@
+#ifndef SLB_REGS_H
+#define SLB_REGS_H
+
+/* offsets are bytes from the block's APB base; every register is 32 bits */
+
+/* configured size, defaults of the RTL parameters; the map has room for 16 ports of 8 priorities */
+#ifndef SLB_NUM_PORTS
+#define SLB_NUM_PORTS 16u
+#endif
+#ifndef SLB_NUM_PRIOS
+#define SLB_NUM_PRIOS 8u
+#endif
+#define SLB_NUM_PGS (SLB_NUM_PORTS * SLB_NUM_PRIOS)
+#define SLB_NUM_QUEUES (SLB_NUM_PORTS * SLB_NUM_PRIOS)
+#define SLB_NUM_POOLS 4u
+
+#define SLB_PG_INDEX(port, prio) ((port) * SLB_NUM_PRIOS + (prio))
+#define SLB_QUEUE_INDEX(port, tc) ((port) * SLB_NUM_PRIOS + (tc))
+
+/* global registers */
+#define SLB_ID 0x0000u
+#define SLB_PORT_MODE 0x0008u
+#define SLB_PORT_ENABLE 0x000Cu
+#define SLB_COMMIT 0x0010u
+#define SLB_GHDRM_SIZE 0x0014u
+#define SLB_PAUSE_TIME 0x0018u
+#define SLB_MIN_GAP 0x001Cu
+#define SLB_POOL_SIZE(k) (0x0020u + 4u * (k))
+#define SLB_QPC_50G 0x0030u
+#define SLB_QPC_100G 0x0034u
+#define SLB_QPC_400G 0x0038u
+#define SLB_INT_STATUS 0x0040u
+#define SLB_INT_ENABLE 0x0044u
+#define SLB_WM_CLEAR 0x0048u
+#define SLB_PFC_STATE(port) (0x0080u + 4u * (port))
+
+#define SLB_ID_VALUE 0x534C4201u
+
+#define SLB_PORT_MODE_MASK 0x3u
+#define SLB_PORT_MODE_SHIFT 0u
+#define SLB_PORT_MODE_16X50G 0u
+#define SLB_PORT_MODE_8X100G 1u
+#define SLB_PORT_MODE_2X400G 2u
+#define SLB_PORT_MODE_NONE 3u
+
+#define SLB_PORT_BIT(port) (1u << (port))
+
+#define SLB_LIMIT_MASK 0xFFFFu
+#define SLB_QPC_MASK 0x3FFFFFFu
+#define SLB_QPC_FRAC_BITS 24u
+
+#define SLB_INT_LOSSLESS_DROP 0x1u
+#define SLB_INT_REL_UFLOW 0x2u
+
+#define SLB_WM_CLEAR_KIND_MASK 0x7u
+#define SLB_WM_CLEAR_KIND_SHIFT 0u
+#define SLB_WM_CLEAR_INDEX_MASK 0xFF00u
+#define SLB_WM_CLEAR_INDEX_SHIFT 8u
+#define SLB_WM_KIND_PG_HDRM 0u
+#define SLB_WM_KIND_QUEUE 1u
+#define SLB_WM_KIND_POOL 2u
+#define SLB_WM_KIND_GHDRM 3u
+#define SLB_WM_KIND_TOTAL 4u
+#define SLB_WM_KIND_ALL 7u
+#define SLB_WM_CLEAR_VALUE(kind, index) \
+  (((unsigned)(kind) << SLB_WM_CLEAR_KIND_SHIFT) | ((unsigned)(index) << SLB_WM_CLEAR_INDEX_SHIFT))
+
+#define SLB_PFC_STATE_XOFF_MASK 0x00FFu
+#define SLB_PFC_STATE_XOFF_SHIFT 0u
+#define SLB_PFC_STATE_OWED_MASK 0xFF00u
+#define SLB_PFC_STATE_OWED_SHIFT 8u
+
+/* global reset values */
+#define SLB_PORT_MODE_RESET 0x0u
+#define SLB_PORT_ENABLE_RESET ((1u << SLB_NUM_PORTS) - 1u)
+#define SLB_GHDRM_SIZE_RESET 4096u
+#define SLB_PAUSE_TIME_RESET 0xFFFFu
+#define SLB_MIN_GAP_RESET 64u
+#define SLB_POOL_SIZE0_RESET 20480u
+#define SLB_POOL_SIZE_RESET 0u
+#define SLB_QPC_50G_RESET 0x0341556u
+#define SLB_QPC_100G_RESET 0x0682AABu
+#define SLB_QPC_400G_RESET 0x1A0AAABu
+#define SLB_INT_STATUS_RESET 0x0u
+#define SLB_INT_ENABLE_RESET 0x0u
+
+/* per-pg threshold banks, shadow read-write and active read-only */
+#define SLB_SHADOW_BASE 0x1000u
+#define SLB_ACTIVE_BASE 0x3000u
+#define SLB_BANK_PORT_STRIDE 0x200u
+#define SLB_BANK_PRIO_STRIDE 0x20u
+
+#define SLB_MIN_LIMIT 0x00u
+#define SLB_HDRM_LIMIT 0x04u
+#define SLB_XOFF_THR 0x08u
+#define SLB_XON_THR 0x0Cu
+#define SLB_PG_CFG 0x10u
+
+#define SLB_SHADOW(port, prio, reg) \
+  (SLB_SHADOW_BASE + (port) * SLB_BANK_PORT_STRIDE + (prio) * SLB_BANK_PRIO_STRIDE + (reg))
+#define SLB_ACTIVE(port, prio, reg) \
+  (SLB_ACTIVE_BASE + (port) * SLB_BANK_PORT_STRIDE + (prio) * SLB_BANK_PRIO_STRIDE + (reg))
+
+#define SLB_PG_CFG_ALPHA_MASK 0x00Fu
+#define SLB_PG_CFG_ALPHA_SHIFT 0u
+#define SLB_PG_CFG_POOL_MASK 0x030u
+#define SLB_PG_CFG_POOL_SHIFT 4u
+#define SLB_PG_CFG_LOSSLESS_MASK 0x100u
+#define SLB_PG_CFG_LOSSLESS_SHIFT 8u
+
+/* alpha code a gives alpha = 2^(a - 7); codes above 10 act as 10 */
+#define SLB_ALPHA_CODE_ONE 7u
+#define SLB_ALPHA_CODE_MAX 10u
+
+#define SLB_PG_CFG_VALUE(alpha, pool, lossless) \
+  ((((unsigned)(alpha) << SLB_PG_CFG_ALPHA_SHIFT) & SLB_PG_CFG_ALPHA_MASK) | \
+   (((unsigned)(pool) << SLB_PG_CFG_POOL_SHIFT) & SLB_PG_CFG_POOL_MASK) | \
+   (((unsigned)(lossless) << SLB_PG_CFG_LOSSLESS_SHIFT) & SLB_PG_CFG_LOSSLESS_MASK))
+
+#define SLB_MIN_LIMIT_RESET 32u
+#define SLB_HDRM_LIMIT_RESET 32u
+#define SLB_XOFF_THR_RESET 512u
+#define SLB_XON_THR_RESET 256u
+#define SLB_PG_CFG_RESET 0x007u
+
+/* counters and watermarks, read-only */
+#define SLB_PG_CNT_BASE 0x8000u
+#define SLB_PG_CNT_STRIDE 0x20u
+#define SLB_PG_MIN 0x00u
+#define SLB_PG_SHARED 0x04u
+#define SLB_PG_HDRM 0x08u
+#define SLB_PG_GHDRM 0x0Cu
+#define SLB_PG_POOL 0x10u
+#define SLB_PG_HDRM_WM 0x14u
+#define SLB_PG_CNT(pg, reg) (SLB_PG_CNT_BASE + (pg) * SLB_PG_CNT_STRIDE + (reg))
+
+#define SLB_Q_CNT_BASE 0x9000u
+#define SLB_Q_CNT_STRIDE 0x8u
+#define SLB_Q_DEPTH(q) (SLB_Q_CNT_BASE + (q) * SLB_Q_CNT_STRIDE)
+#define SLB_Q_DEPTH_WM(q) (SLB_Q_CNT_BASE + (q) * SLB_Q_CNT_STRIDE + 4u)
+
+#define SLB_POOL_CNT_BASE 0x9400u
+#define SLB_POOL_CNT_STRIDE 0x8u
+#define SLB_POOL_USED(k) (SLB_POOL_CNT_BASE + (k) * SLB_POOL_CNT_STRIDE)
+#define SLB_POOL_USED_WM(k) (SLB_POOL_CNT_BASE + (k) * SLB_POOL_CNT_STRIDE + 4u)
+
+#define SLB_GHDRM_USED 0x9420u
+#define SLB_GHDRM_USED_WM 0x9424u
+#define SLB_TOTAL 0x9428u
+#define SLB_TOTAL_WM 0x942Cu
+
+#define SLB_COUNTER_MASK 0xFFFFu
+#define SLB_PG_POOL_MASK 0x3u
+
+#endif
