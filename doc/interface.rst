@@ -29,8 +29,8 @@ An input is *presented at c* when it is sampled at the edge that ends *c*.
 An output *at c* is the value it holds during *c*.
 
 The release of ``rst_n`` is synchronized by two flops.
-``ready`` is low while ``rst_n`` is asserted and for the three clocks after
-its release edge has been sampled, then rises.
+``ready`` is low while ``rst_n`` is asserted and for the two clocks after the
+clock in which its release is sampled, and is high from the third.
 The first clock with ``ready`` high is a normal clock: requests presented in
 it are taken.
 
@@ -385,6 +385,10 @@ The watermarks are the PG headroom (128), the queue depth (128), the pool use
 Writing WM_CLEAR restarts the selected watermarks.
 For a write that completes at clock *w*, each selected watermark takes
 w(w+2) = V(w+1) and follows the rule above from there.
+Kinds 3, 4 and 7 ignore the index.
+A write whose kind is 5 or 6, whose index is not below the number of PGs,
+queues or pools of its kind, or whose byte 0 is not written restarts no
+watermark.
 
 PFC transmit
 ------------
@@ -477,7 +481,10 @@ Each port has a phase accumulator with 24 fraction bits.
 Every clock it adds the port's quanta per clock, chosen by the port mode
 (QPC_50G in 16 x 50G, QPC_100G in 8 x 100G, QPC_400G in 2 x 400G), keeps the
 fraction, and yields the integer part, 0 to 3 quanta, to the port's timers.
-The accumulators are zero after reset.
+The accumulators are zero after reset and start adding in the first clock
+with ``ready`` high.
+The yield is held at 3, so QPC values of 3.0 quanta (0x3000000) or more are
+not supported.
 The reset values 0x341556, 0x682AAB and 0x1A0AAAB are 625/3072, 1250/3072
 and 5000/3072 quanta per clock at 480 MHz, scaled by 2^24 and rounded up.
 
@@ -495,7 +502,10 @@ writes.
 
 A transfer ends with ``pslverr`` set and changes nothing when its address is
 not in the map, or when it writes a read-only register.
-A read of a write-only register returns zero without an error.
+A read of a write-only register returns zero without an error, and a read
+that ends with ``pslverr`` returns zero.
+The map has room for at most 16 ports and 8 priorities, and PORT_ENABLE,
+COMMIT and WM_CLEAR use only the bits of the configured ports and indices.
 
 Per-port shadow banks
 ~~~~~~~~~~~~~~~~~~~~~

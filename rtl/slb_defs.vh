@@ -1,5 +1,8 @@
 // included inside every module body, after its NUM_PORTS and NUM_PRIOS parameters
 
+// every module uses only some of these names
+/* verilator lint_off UNUSEDPARAM */
+
 // sizes
 localparam NUM_LANES = 3;
 localparam NUM_POOLS = 4;
@@ -78,3 +81,4 @@ localparam WM_POOL = 3'd2;
 localparam WM_GHDRM = 3'd3;
 localparam WM_TOTAL = 3'd4;
 localparam WM_ALL = 3'd7;
+/* verilator lint_on UNUSEDPARAM */

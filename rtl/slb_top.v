@@ -191,7 +191,6 @@ module slb_top (
   wire [NUM_LANES-1:0] rel_rv_valid;
   wire [NUM_LANES*PG_W-1:0] rel_rv_pg;
   wire [NUM_LANES*POOL_W-1:0] rel_rv_pool;
-  wire [NUM_LANES*QUEUE_W-1:0] rel_rv_queue;
 
   // pfc transmit
   wire [NUM_PORTS*YIELD_W-1:0] tick_yield;
@@ -363,16 +362,13 @@ module slb_top (
     .rv_valid(rel_rv_valid),
     .rv_pg(rel_rv_pg),
     .rv_pool(rel_rv_pool),
-    .rv_queue(rel_rv_queue),
     .adm_cm_valid(adm_cm_valid),
     .adm_cm_pg(adm_cm_pg),
-    .adm_cm_pool(adm_cm_pool),
     .adm_cm_queue(adm_cm_queue),
     .adm_cm_bucket(adm_cm_bucket),
     .adm_cm_cells(adm_cm_cells),
     .adm_rv_valid(adm_rv_valid),
     .adm_rv_pg(adm_rv_pg),
-    .adm_rv_pool(adm_rv_pool),
     .adm_rv_queue(adm_rv_queue)
   );
 
@@ -425,6 +421,7 @@ module slb_top (
   ) u_qtick (
     .clk(clk),
     .rst_n(rst_sync_n),
+    .ready(ready),
     .cfg_port_mode(cfg_port_mode),
     .cfg_qpc_50g(cfg_qpc_50g),
     .cfg_qpc_100g(cfg_qpc_100g),

@@ -1,0 +1,155 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan.
+They worked concrete cases through it and reported faults they could show.
+A second review of the plan and the requirements added DR-13 to DR-18.
+The table keeps each failing case, its severity, the fix and the test or run
+that covers it.
+A covering entry marked *not built yet* belongs to a unit that does not exist
+in this release, and its rule is already written into the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 28 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - DR-1
+     - A pause timer at 400G loaded with a time of 1 at phase 0.9 yields two
+       quanta in its first clock, steps over zero and expires 7 clocks late
+       (59 clocks at 50G for phase 0.99).
+     - high
+     - The timer keeps a signed remaining count and expires below zero, or
+       at zero with the phase at or above the phase at load.
+     - not built yet (receive timers)
+   * - DR-2
+     - An XON frame is taken, a PG of the same port enters headroom one
+       clock later, and a 200-clock gap would hold its XOFF until headroom
+       overflows.
+     - high
+     - The gap holds only refresh and XON frames. A newly XOFF PG sets
+       send-XOFF, which no gap holds.
+     - ``pfc_xoff_after_xon``, ``pfc_xoff_after_refresh``
+   * - DR-3
+     - A credit return of one priority repaid another priority's borrow
+       from the shared credit, which later raised a false error and lost
+       reserved credit.
+     - high
+     - Each priority counts its own borrow, and a return repays that first.
+     - not built yet (egress credits)
+   * - DR-4
+     - An eligibility threshold of one largest packet let three 63-cell
+       releases in one clock overrun a reserved credit of 63.
+     - high
+     - Eligibility uses the credit after every sampled release, and the
+       threshold covers three 63-cell packets.
+     - not built yet (egress credits)
+   * - DR-5
+     - A commit moved a PG holding 200 shared cells to another pool, its
+       drains left the new pool, and the old pool stayed 200 high.
+     - high
+     - A PG follows a new pool only when its committed shared count is zero
+       and no admission for it is in flight.
+     - ``commit_mid_burst``
+   * - DR-6
+     - A port disabled by a mode change left its queued cells stranded and
+       the ingress PG refreshing XOFF for ever.
+     - high
+     - A disabled egress port flushes its non-empty queues, releases are
+       processed on every port, and a disabled port raises no PFC request.
+     - releases and requests: ``rel_drain_underflow``, ``pfc_port_reenable``;
+       flush: not built yet
+   * - DR-7
+     - At alpha 1/128 with F 20,000, S 10 and n 63 the exact test admits, but
+       a 12-bit saturated room refused it.
+     - high
+     - Rooms are signed and exact over the whole correction range in both
+       directions, candidate rooms are precomputed, and release credits
+       arrive registered.
+     - ``adm_alpha_sweep``; ``make synth`` names the resolve loop
+   * - DR-8
+     - The 128-to-1 reads, pool select, alpha shift and forwarding did not
+       fit one clock.
+     - high
+     - The reads move to A1, where the indices are known at the port, and
+       A2 forwards two committed groups.
+     - ``make synth``
+   * - DR-9
+     - A quantum constant of 0.2035 at 50G ended a 65,535-quanta pause 78
+       clocks early.
+     - medium
+     - The reset values are exact fractions rounded up at 24 fraction bits.
+     - quantum tick checked every clock by the scoreboard through the
+       refresh timing; pause timers not built yet
+   * - DR-10
+     - 12-bit statistics wrap in under 3 microseconds at three events a
+       clock.
+     - medium
+     - Statistics are 32-bit counters.
+     - not built yet (statistics)
+   * - DR-11
+     - The XoffThreshold trigger went through the counter file and reached
+       the MAC at exactly 6 clocks.
+     - medium
+     - XoffThreshold is a room of the resolve stage, so both triggers reach
+       the MAC at 5 clocks.
+     - ``pfc_xoff_latency``
+   * - DR-12
+     - A shared room floored at zero turned positive on a release credit and
+       admitted while the exact test refused.
+     - medium
+     - Covered by the signed rooms of DR-7.
+     - ``adm_alpha_sweep``
+   * - DR-13
+     - Received pause, credits, eligibility and flush were indexed by
+       priority while queues are indexed by traffic class, so a paused
+       priority carried in another class hung its queue or overran the
+       partner.
+     - high
+     - Every egress function is indexed by egress port and traffic class,
+       and the traffic class is the egress priority.
+     - not built yet (receive and egress)
+   * - DR-14
+     - Moving a minimum from one PG to another by a commit while the first
+       still holds its cells let up to 34,768 cells be charged to a
+       32,768-cell buffer.
+     - high
+     - Every bucket also needs buffer total + n <= 32,768, with its own drop
+       reason, and firmware lowers limits before raising others.
+     - ``adm_fill_buckets``
+   * - DR-15
+     - With one eligibility threshold per priority, three priorities each
+       saw 63 shared credits and together borrowed 189.
+     - high
+     - A reserved threshold per priority and a shared threshold per port.
+     - not built yet (egress credits)
+   * - DR-16
+     - A port disabled and enabled again came back with a PG already in XOFF
+       and sent no XOFF until the next refresh, up to 336 us at 50G.
+     - high
+     - Send-XOFF stays set while the port is disabled, so the XOFF goes out
+       as soon as it is enabled, with no gap.
+     - ``pfc_port_reenable``
+   * - DR-17
+     - TX credits outstanding when a port is disabled had no owner, so the
+       port could come back with too little credit for ever, or be repaid
+       twice.
+     - medium
+     - A disabled port holds its used credit at zero and ignores consumption
+       and returns. Its TX FIFO must be empty before it is enabled.
+     - not built yet (egress credits)
+   * - DR-18
+     - An XON withheld because the level rose again was lost when a frame
+       for another priority was taken, leaving the partner paused with an
+       empty PG.
+     - high
+     - Each PG keeps an XON-owed flag, cleared only when a frame carries its
+       XON or it returns to XOFF, and an owed XON raises a request whenever
+       it may be offered.
+     - ``pfc_xon_owed``
