@@ -429,22 +429,27 @@ A PG whose port is disabled keeps send-XOFF while it is XOFF, so its XOFF is
 sent as soon as the port is enabled again.
 
 Each port keeps a gap counter and a refresh counter, both zero after reset.
-At a clock *c* with a frame taken, the gap counter loads MinGap and, when the
-frame carried an XOFF, the refresh counter loads PauseTime / 2 (rounded down).
+At a clock *c* with a frame taken, the gap counter loads the MinGap of clock
+*c* and, when the frame carried an XOFF, the refresh counter loads the
+PauseTime of clock *c* divided by two, rounded down.
 At other clocks the gap counter counts down by one and the refresh counter by
 the port's quanta of the clock, both stopping at zero.
 
-The request of a port at clock *c + 1* is computed from clock *c*, with the
-flags, gap and refresh count taken after the frame taken at *c*:
+The request of a port at clock *c + 1* is computed from the PG states,
+levels, thresholds and commits of clock *c*, and from the flags, gap counter
+and refresh counter of clock *c + 1*, which already account for the frame
+taken at *c*:
 
-* PG *i* is *offered as XOFF* when it is lossless and XOFF.
-* PG *i* is *offered as XON* when it is lossless, XON, XON-owed, has
-  L <= XonThreshold, and no admission of the PG commits at *c* (an admission
-  presented at *c - 3* that was charged to shared, headroom or global
-  headroom).
-* The request is *urgent* when any PG of the port has send-XOFF.
-* The request is *due* when the gap counter is zero and any PG is offered as
-  XON, or any PG is offered as XOFF and the refresh counter is zero.
+* PG *i* is *offered as XOFF* when it is lossless and XOFF at *c*.
+* PG *i* is *offered as XON* when it is lossless and XON at *c*, XON-owed at
+  *c + 1*, has L <= XonThreshold at *c*, and no admission of the PG commits
+  at *c* (an admission presented at *c - 3* that was charged to shared,
+  headroom or global headroom).
+* The request is *urgent* when a PG offered as XOFF has send-XOFF at
+  *c + 1*.
+* The request is *due* when the gap counter is zero at *c + 1* and either a
+  PG is offered as XON, or a PG is offered as XOFF and the refresh counter is
+  zero at *c + 1*.
 * ``pfc_req_valid`` is high when the port is enabled and the request is urgent
   or due.
 * While valid, bit *i* of ``pfc_req_cev`` is set for every PG offered as XOFF
@@ -463,7 +468,10 @@ so a newer state merges into it.
 A newly XOFF PG, or a PG in XOFF on a port that becomes enabled, is never
 held by the gap.
 An admission presented at *t* that raises an event sets the PG's XOFF at
-*t + 4*, and the request carrying it is valid at *t + 5*.
+*t + 4*, and the request carrying it is valid at *t + 5*, unless the PG has
+left XOFF again by then.
+After a frame taken at *c*, a refresh or XON request can be valid again at
+*c + MinGap + 1* at the earliest.
 The latency budget is 6 clocks, from the admission presented at *t* to the
 first clock with ``pfc_req_valid`` high and the PG's bit set with a nonzero
 time.

@@ -234,8 +234,9 @@ port.
 Every clock it decodes the admission commit bus, compares each PG's level
 counter with both thresholds of the active bank and updates the PG state.
 In the same clock it builds the request of the next clock from the PG state
-registers, with the flags and counters as they stand after the frame taken in
-that clock, and registers it.
+registers and from the send-XOFF, XON-owed and counter values of the next
+clock, which already account for the frame taken in this clock, and registers
+it.
 An admission event at *t* + 3 therefore sets the state register at *t* + 4 and
 the request register at *t* + 5.
 
@@ -250,6 +251,7 @@ the request register at *t* + 5.
      - decode ``adm_cm_*`` into event and commit bits per PG, compare
        ``cnt_pg_level`` with ``cfg_xoff_thr`` and ``cfg_xon_thr``, test
        H + G for zero, form the next XOFF, send-XOFF and XON-owed bits
+       (the same logic runs in every clock for the state of that clock)
    * - P2
      - *t* + 4
      - PG state registers; frame taken, offers, gap and refresh counters,
@@ -298,10 +300,14 @@ A frame taken clears send-XOFF for the classes of ``pfctx_cev_xoff_p3`` and
 XON-owed for the other classes of the vector, and it reloads the refresh
 counter when ``pfctx_cev_xoff_p3`` has a bit of the port.
 The times are never decoded for this.
+A PG makes the request urgent only while it is offered as XOFF and its next
+send-XOFF bit is set.
+A PG that has just become XOFF is therefore urgent from the clock in which its
+state register is set, and a PG that is leaving XOFF or has become lossy in
+that clock is not sent.
 
 The due test reads the gap and refresh counters as they will be at the end of
-the clock.
-Their zero tests are formed beside the counters rather than from the new
+the clock, with zero tests formed beside the counters rather than from the new
 values.
 ``tick_yield`` comes from the accumulator adder of ``slb_qtick`` late in the
 clock, so the refresh counter is counted down for each of the four possible
