@@ -706,6 +706,67 @@ bytes, are reserved for the ECN parameters and are not mapped yet.
 
 Addresses of PGs, queues and ports beyond the configured size are not mapped.
 
+ECN marking
+-----------
+
+Every release is marked or not at dequeue.
+The depth *d* of a release is the depth of its egress queue in its view,
+before its own cells leave, so it includes the departing packet.
+Each queue has four parameters in its port's threshold banks, committed
+with the PG thresholds: Kmin, Kmax, Pmax and Slope.
+The marking probability, in units of 2^-16, is
+
+* zero for d < Kmin,
+* min(Pmax, ((d - Kmin) x Slope) >> 8) for Kmin <= d < Kmax,
+* one (always marked) for d >= Kmax.
+
+Slope is the probability added per cell in units of 2^-24.
+The product is exact, 16 by 16 bits, and the shift drops its low 8 bits.
+
+Each release lane *k* has a 32-bit LFSR.
+It holds its seed after reset and in the first clock with ``ready`` high,
+and in every later clock it advances by 16 steps.
+One step shifts the register right by one bit and, when the bit shifted out
+is one, XORs it with 0x80200003 (the polynomial x^32 + x^22 + x^2 + x + 1).
+The seeds are 0xACE12461, 0x13579BDF and 0x2468ACE0 for lanes 0, 1 and 2.
+A release presented at clock *t* on lane *k* draws *r*, bits 15:0 of the
+lane's LFSR at *t*.
+It is marked CE when it is ECT, is not a discard, and either
+d >= Kmax or r is below the probability.
+A release with a bad length is not marked.
+The mark is ``rel_rsp_ce`` on the release response at *t + 6*.
+
+.. list-table:: Per-queue ECN parameters, port p, traffic class i
+   :header-rows: 1
+
+   * - offset
+     - name
+     - reset
+     - fields
+   * - 0x100 + i x 0x10
+     - ECN_KMIN
+     - 0xFFFF
+     - [15:0] Kmin in cells
+   * - + 0x04
+     - ECN_KMAX
+     - 0xFFFF
+     - [15:0] Kmax in cells
+   * - + 0x08
+     - ECN_PMAX
+     - 0
+     - [15:0] Pmax in units of 2^-16
+   * - + 0x0C
+     - ECN_SLOPE
+     - 0
+     - [15:0] Slope in units of 2^-24 per cell
+
+The parameters are at these offsets from the port's shadow bank base
+(0x1000 + p x 0x200) and, read only, from its active bank base
+(0x3000 + p x 0x200).
+A commit copies them with the PG thresholds, and a release presented at the
+clock after the commit edge is the first to use them.
+With the reset values no packet is marked.
+
 Where requests meet
 -------------------
 
@@ -777,8 +838,3 @@ Received pause
   The pause timers run on the port quantum tick and expire when the remaining
   count is below zero, or is zero with the phase at or above the phase at
   load.
-
-ECN
-  The marking probability is zero below Kmin, min(Pmax, (d - Kmin) x Slope)
-  up to Kmax and one at or above Kmax, with one LFSR per release lane.
-  Its polynomial, seeds and advance rule are specified when it is built.
