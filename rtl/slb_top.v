@@ -173,7 +173,6 @@ module slb_top (
   wire [NUM_LANES-1:0] adm_cm_xoff;
   wire [NUM_LANES-1:0] adm_rv_valid;
   wire [NUM_LANES*PG_W-1:0] adm_rv_pg;
-  wire [NUM_LANES*POOL_W-1:0] adm_rv_pool;
   wire [NUM_LANES*QUEUE_W-1:0] adm_rv_queue;
   wire [NUM_PGS-1:0] adm_pg_busy;
   wire [NUM_LANES-1:0] adm_evt_lossless_drop;
@@ -312,7 +311,6 @@ module slb_top (
     .cm_xoff(adm_cm_xoff),
     .rv_valid(adm_rv_valid),
     .rv_pg(adm_rv_pg),
-    .rv_pool(adm_rv_pool),
     .rv_queue(adm_rv_queue),
     .pg_busy(adm_pg_busy),
     .rel_cm_valid(rel_cm_valid),

@@ -1,0 +1,16 @@
++incdir+rtl
+rtl/slb_rst_sync.v
+rtl/slb_sync_cell.v
+rtl/slb_csr.v
+rtl/slb_csr_bank.v
+rtl/slb_adm.v
+rtl/slb_adm_fwd.v
+rtl/slb_adm_room.v
+rtl/slb_adm_cand.v
+rtl/slb_adm_read.v
+rtl/slb_adm_resolve.v
+rtl/slb_rel.v
+rtl/slb_cnt.v
+rtl/slb_qtick.v
+rtl/slb_pfctx.v
+rtl/slb_top.v
