@@ -1,0 +1,19 @@
+# synthesis, simulation and layout tools of this team, used by the Makefile
+
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR ?= $(PLATFORM_DIR)/lib/NLDM
+SYN_THREADS ?= $(JOBS)
+
+# second simulator, from a random two-state start of the design
+SIM2_NAME := poppy
+SIM2_RUN = poppy sim -f $(TB_LIST) --top $(TB_TOP) \
+  --seed $$SEED --two-state=random:$$SEED --two-state-module $(TOP) +TEST=$$TEST +SEED=$$SEED
+
+# structural checks on the whole design
+ELAB_RUN = gatesyn lint --top $(TOP) --rules chip --no-latches --portable -f $(RTL_LIST)
+
+SYNTH_RUN = gatesyn tools/synth.tcl $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(SYN_LIB_DIR) \
+  $(BUILD)/synth $(SYN_THREADS)
+SYNTH_REPORT = python3 tools/synth_report.py $(BUILD)/synth
+
+TOOL_VERSIONS = gatesyn --version; poppy --version; laypnr -version; eqcheck --version
