@@ -1,0 +1,78 @@
+TOP := slb_top
+RTL_LIST := rtl/slb_top.f
+LINT_WAIVERS := rtl/slb_lint.vlt
+TB_TOP := slb_tb
+TB_LIST := dv/slb_tb.f
+BUILD := build
+JOBS ?= 2
+SMALL_PORTS := 2
+SMALL_PRIOS := 2
+
+include tools/tools.mk
+
+# builds that differ in a few modules share their compiled objects
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+endif
+
+VL_COMMON := --binary --timing --assert --x-initial unique -Wno-fatal \
+  --top-module $(TB_TOP) -f $(TB_LIST)
+vl_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_SLOW=$(1) -MAKEFLAGS OPT_GLOBAL=$(1)
+VL_FLAGS := $(VL_COMMON) -j $(JOBS) $(call vl_opt,-O2)
+
+# mutant builds outnumber their short test runs, so they compile without optimisation
+MUTANT_OPT ?= -O0
+
+VL_DIR := $(BUILD)/verilator
+VL_BUILD = verilator $(VL_FLAGS) -Mdir $(VL_DIR)
+
+# a seed of 0 would make Verilator draw its own, so it gets SEED + 1
+VL_RUN = $(VL_DIR)/V$(TB_TOP) +verilator+rand+reset+2 +verilator+seed+$$((SEED + 1)) \
+  +TEST=$$TEST +SEED=$$SEED
+
+VL_LINT := verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_LIST)
+SLANG_LINT := slang --quiet -Werror --top $(TOP) -f $(RTL_LIST)
+
+.PHONY: all lint test elab synth mutants filelist versions clean
+
+all: lint test elab
+
+# every rtl/*.v is shipped, and every listed file exists
+filelist:
+	@test -f $(RTL_LIST) || { echo "$(RTL_LIST) is missing"; exit 1; }
+	@for f in rtl/*.v; do \
+	  grep -qx "$$f" $(RTL_LIST) || { echo "$$f is not listed in $(RTL_LIST)"; exit 1; }; \
+	done
+	@for f in $$(grep -v '^+' $(RTL_LIST)); do \
+	  test -f "$$f" || { echo "$$f is listed in $(RTL_LIST) but missing"; exit 1; }; \
+	done
+
+lint: filelist
+	$(VL_LINT)
+	$(VL_LINT) -GNUM_PORTS=$(SMALL_PORTS) -GNUM_PRIOS=$(SMALL_PRIOS)
+	$(SLANG_LINT)
+	$(SLANG_LINT) -G NUM_PORTS=$(SMALL_PORTS) -G NUM_PRIOS=$(SMALL_PRIOS)
+
+test: filelist
+	@VL_BUILD='$(VL_BUILD)' VL_RUN='$(VL_RUN)' SIM2_NAME='$(SIM2_NAME)' SIM2_RUN='$(SIM2_RUN)' \
+	  JOBS=$(JOBS) dv/run_tests.sh $(if $(TEST),$(TEST) $(SEED))
+
+elab: filelist
+	$(ELAB_RUN)
+	$(ELAB_RUN) -G NUM_PORTS=$(SMALL_PORTS) -G NUM_PRIOS=$(SMALL_PRIOS)
+
+synth: filelist
+	@mkdir -p $(BUILD)/synth
+	@echo "synthesis log: $(BUILD)/synth/synth.log"
+	@$(SYNTH_RUN) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/synth.log; exit 1; }
+	@$(SYNTH_REPORT) > $(BUILD)/synth/report.txt; status=$$?; cat $(BUILD)/synth/report.txt; exit $$status
+
+mutants: filelist
+	@VL_FLAGS='$(VL_COMMON) $(call vl_opt,$(MUTANT_OPT))' JOBS=$(JOBS) dv/mutants/run.sh --listed
+
+versions:
+	@verilator --version; slang --version; yosys -V; sby --version; $(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD)

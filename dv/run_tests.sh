@@ -1,0 +1,117 @@
+#!/usr/bin/env bash
+# usage: run_tests.sh [NAME SEED]
+# The Makefile passes the simulator commands in VL_BUILD, VL_RUN, SIM2_NAME
+# and SIM2_RUN; the run commands read TEST and SEED.
+set -u
+
+list=${TEST_LIST:-dv/tests.list}
+out=${TEST_OUT:-build/tests}
+jobs=${JOBS:-2}
+limit=${TEST_TIMEOUT:-1200}
+mkdir -p "$out"
+rm -f "$out"/*.result
+
+for var in VL_BUILD VL_RUN SIM2_NAME SIM2_RUN; do
+  if [ -z "${!var:-}" ]; then
+    echo "run_tests: $var is not set"
+    exit 2
+  fi
+done
+
+# test selection
+rows=()
+if [ $# -ge 1 ]; then
+  rows+=("$1 ${2:-1}")
+else
+  if [ ! -f "$list" ]; then
+    echo "run_tests: $list is missing"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  while read -r name seed flag extra; do
+    case "$name" in ''|'#'*) continue ;; esac
+    if [ -z "${seed:-}" ] || ! [[ "$seed" =~ ^[0-9]+$ ]] || { [ -n "${flag:-}" ] && [ "$flag" != xfail ]; } || [ -n "${extra:-}" ]; then
+      echo "run_tests: cannot parse line of $list: $name ${seed:-} ${flag:-} ${extra:-}"
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+    rows+=("$name $seed ${flag:-}")
+  done < "$list"
+fi
+if [ ${#rows[@]} -eq 0 ]; then
+  echo "run_tests: no test selected"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# one build of the testbench serves every test
+vl_built=1
+if ! eval "$VL_BUILD" > "$out/verilator_build.log" 2>&1; then
+  vl_built=0
+  echo "verilator build failed, see $out/verilator_build.log"
+  tail -n 20 "$out/verilator_build.log"
+fi
+
+run_one() {
+  local sim=$1 name=$2 seed=$3
+  local log="$out/${name}_${seed}.${sim}.log"
+  local status
+  if [ "$sim" = verilator ] && [ "$vl_built" -eq 0 ]; then
+    echo "build failed" > "$out/${name}_${seed}.${sim}.result"
+    return
+  fi
+  local cmd=$VL_RUN
+  [ "$sim" = verilator ] || cmd=$SIM2_RUN
+  TEST=$name SEED=$seed timeout "$limit" bash -c "$cmd" > "$log" 2>&1
+  status=$?
+  if [ $status -eq 124 ]; then
+    echo "timed out after ${limit}s" > "$out/${name}_${seed}.${sim}.result"
+  elif [ $status -eq 127 ]; then
+    echo "simulator not found" > "$out/${name}_${seed}.${sim}.result"
+  elif grep -q "TEST FAILED" "$log"; then
+    echo "failed: $(grep -m1 'TEST FAILED' "$log")" > "$out/${name}_${seed}.${sim}.result"
+  elif ! grep -qE "TEST PASSED $name seed=$seed( |$)" "$log"; then
+    echo "no TEST PASSED line, exit $status" > "$out/${name}_${seed}.${sim}.result"
+  elif [ $status -ne 0 ]; then
+    echo "exit $status" > "$out/${name}_${seed}.${sim}.result"
+  else
+    echo "ok" > "$out/${name}_${seed}.${sim}.result"
+  fi
+}
+export -f run_one
+export out limit vl_built VL_RUN SIM2_RUN
+
+for row in "${rows[@]}"; do
+  read -r name seed flag <<< "$row"
+  echo "verilator $name $seed"
+  echo "$SIM2_NAME $name $seed"
+done | xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"'
+
+# summary in list order
+passed=0
+failed=0
+known=0
+for row in "${rows[@]}"; do
+  read -r name seed flag <<< "$row"
+  for sim in verilator "$SIM2_NAME"; do
+    result=$(cat "$out/${name}_${seed}.${sim}.result" 2>/dev/null || echo "no result")
+    log="$out/${name}_${seed}.${sim}.log"
+    if [ "$result" = ok ]; then
+      passed=$((passed + 1))
+      if [ "${flag:-}" = xfail ]; then
+        printf 'XPASS %-32s seed=%-6s %-10s listed as xfail but passed\n' "$name" "$seed" "$sim"
+      else
+        printf 'PASS  %-32s seed=%-6s %s\n' "$name" "$seed" "$sim"
+      fi
+    elif [ "${flag:-}" = xfail ]; then
+      known=$((known + 1))
+      printf 'XFAIL %-32s seed=%-6s %-10s known failure: %s (%s)\n' "$name" "$seed" "$sim" "$result" "$log"
+    else
+      failed=$((failed + 1))
+      printf 'FAIL  %-32s seed=%-6s %-10s %s (%s)\n' "$name" "$seed" "$sim" "$result" "$log"
+    fi
+  done
+done
+[ $known -eq 0 ] || echo "$known known failures (xfail), not counted as failed"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]
