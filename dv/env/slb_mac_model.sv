@@ -1,0 +1,85 @@
+class slb_mac_model;
+  virtual slb_if vif;
+  slb_rand rng;
+  int num_ports;
+  int num_prios;
+
+  // percent of clocks with pfc_req_ready low, per port
+  int backpressure[];
+
+  // clocks left with ready forced low, per port
+  int stall_left[];
+
+  // frames taken, per port and in clock order
+  slb_pfc_frame frames[$];
+  int frames_of_port[];
+  bit keep_frames = 1;
+
+  logic [63:0] ready_now;
+
+  // prints every clock with a request valid
+  bit trace;
+
+  function new(virtual slb_if vif, int num_ports, int num_prios, slb_rand rng);
+    this.vif = vif;
+    this.num_ports = num_ports;
+    this.num_prios = num_prios;
+    this.rng = rng;
+    backpressure = new[num_ports];
+    stall_left = new[num_ports];
+    frames_of_port = new[num_ports];
+  endfunction
+
+  function void set_backpressure(int port, int percent);
+    backpressure[port] = percent;
+  endfunction
+
+  function void set_backpressure_all(int percent);
+    foreach (backpressure[p]) backpressure[p] = percent;
+  endfunction
+
+  // hold ready low on the port for the next clocks
+  function void stall(int port, int clocks);
+    stall_left[port] = clocks;
+  endfunction
+
+  function void drive(longint clock);
+    ready_now = '0;
+    for (int p = 0; p < num_ports; p++) begin
+      if (stall_left[p] > 0) stall_left[p]--;
+      else ready_now[p] = !rng.chance(backpressure[p]);
+    end
+    vif.pfc_req_ready <= $bits(vif.pfc_req_ready)'(ready_now);
+  endfunction
+
+  function void sample(longint clock);
+    for (int p = 0; p < num_ports; p++) begin
+      if (trace && vif.pfc_req_valid[p] === 1'b1) begin
+        string times = "";
+        for (int i = 0; i < num_prios; i++)
+          times = {times, $sformatf(" %0d", vif.pfc_req_time[(p*num_prios+i)*16+:16])};
+        $display("[%0d] pfc port %0d valid ready %b cev %b times%s", clock, p, vif.pfc_req_ready[p],
+                 vif.pfc_req_cev[p*num_prios+:8], times);
+      end
+      if (vif.pfc_req_valid[p] === 1'b1 && vif.pfc_req_ready[p] === 1'b1) begin
+        frames_of_port[p]++;
+        if (keep_frames) begin
+          slb_pfc_frame frame = new();
+          frame.clock = clock;
+          frame.port = p;
+          for (int i = 0; i < num_prios; i++) begin
+            frame.cev[i] = vif.pfc_req_cev[p*num_prios+i];
+            frame.times[i] = vif.pfc_req_time[(p*num_prios+i)*16+:16];
+          end
+          frames.push_back(frame);
+        end
+      end
+    end
+  endfunction
+
+  function int frame_count();
+    int total = 0;
+    foreach (frames_of_port[p]) total += frames_of_port[p];
+    return total;
+  endfunction
+endclass
