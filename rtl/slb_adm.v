@@ -127,9 +127,10 @@ module slb_adm (
   localparam WIDE_W = 26;
   localparam ROOM_W = 10;
   localparam ROOM_SH_W = 17;
+  localparam CAND_W = ROOM_W + 1;
+  localparam CAND_SH_W = ROOM_SH_W + 1;
   localparam TERM_SH_W = 13;
   localparam CREDIT_W = 9;
-  localparam CREDIT_SH_W = 15;
   localparam SHIFT_UP_W = 2;
   localparam SHIFT_DN_W = 3;
   localparam VEC_W = NUM_LANES * CELL_W;
@@ -137,6 +138,8 @@ module slb_adm (
   localparam LEVEL_VEC_W = NUM_LANES * LEVEL_W;
   localparam MAX_UP = (1 << SHIFT_UP_W) - 1;
   localparam MAX_DN = (1 << SHIFT_DN_W) - 1;
+  localparam SCALE_UP_W = 1 << SHIFT_UP_W;
+  localparam SCALE_DN_W = 1 << SHIFT_DN_W;
 
   // candidate rooms of lane k start at CAND_BASE * (2^k - 1), 2^(NUM_LANES + k) of them
   localparam CAND_BASE = 1 << NUM_LANES;
@@ -189,6 +192,7 @@ module slb_adm (
   endfunction
 
   integer busy_lane;
+  integer check_lane;
   integer drop_lane;
   genvar k;
 
@@ -201,8 +205,8 @@ module slb_adm (
   reg [VEC_W-1:0] adm_cells_a2;
   reg [NUM_LANES*POOL_W-1:0] adm_pool_a2;
   reg [NUM_LANES-1:0] adm_lossless_a2;
-  reg [NUM_LANES*SHIFT_UP_W-1:0] adm_shift_up_a2;
-  reg [NUM_LANES*SHIFT_DN_W-1:0] adm_shift_dn_a2;
+  reg [NUM_LANES*SCALE_UP_W-1:0] adm_scale_up_a2;
+  reg [NUM_LANES*SCALE_DN_W-1:0] adm_scale_dn_a2;
   reg [NUM_LANES*CNT_W-1:0] adm_min_limit_a2;
   reg [NUM_LANES*CNT_W-1:0] adm_hdrm_limit_a2;
   reg [NUM_LANES*CNT_W-1:0] adm_xoff_thr_a2;
@@ -221,7 +225,9 @@ module slb_adm (
   reg [NUM_LANES*DELTA_W-1:0] adm_delta_min_a2;
   reg [NUM_LANES*DELTA_W-1:0] adm_delta_hdrm_a2;
   reg [NUM_LANES*DELTA_W-1:0] adm_delta_level_a2;
-  reg [NUM_LANES*DELTA_W-1:0] adm_delta_shared_a2;
+  reg [NUM_LANES*(DELTA_W+MAX_DN)-1:0] adm_delta_shared_dn_a2;
+  reg [NUM_LANES*NUM_LANES*TERM_SH_W-1:0] adm_cm_term_pool_a2;
+  reg [NUM_LANES*NUM_LANES*TERM_SH_W-1:0] adm_cm_term_pg_a2;
   reg [NUM_LANES*BASE_W-1:0] adm_free_a2;
   reg [NUM_LANES*(BASE_W+MAX_UP)-1:0] adm_free_up_a2;
   reg [NUM_LANES*(CNT_W+MAX_DN)-1:0] adm_shared_dn_a2;
@@ -244,7 +250,9 @@ module slb_adm (
   reg [NUM_LANES-1:0] adm_take_shared_a4;
   reg [NUM_LANES-1:0] adm_take_hdrm_a4;
   reg [NUM_LANES-1:0] adm_take_ghdrm_a4;
-  reg [NUM_LANES*REASON_W-1:0] adm_reason_a4;
+  reg [NUM_LANES-1:0] adm_checked_a4;
+  reg [NUM_LANES*REASON_W-1:0] adm_check_reason_a4;
+  reg [NUM_LANES-1:0] adm_total_ok_a4;
   reg [NUM_LANES-1:0] adm_xoff_a4;
   reg [NUM_LANES*PG_W-1:0] adm_pg_a4;
   reg [NUM_LANES*QUEUE_W-1:0] adm_queue_a4;
@@ -328,8 +336,8 @@ module slb_adm (
   wire [VEC_W-1:0] adm_cells_a1;
   wire [NUM_LANES*POOL_W-1:0] adm_pool_a1;
   wire [NUM_LANES-1:0] adm_lossless_a1;
-  wire [NUM_LANES*SHIFT_UP_W-1:0] adm_shift_up_a1;
-  wire [NUM_LANES*SHIFT_DN_W-1:0] adm_shift_dn_a1;
+  wire [NUM_LANES*SCALE_UP_W-1:0] adm_scale_up_a1;
+  wire [NUM_LANES*SCALE_DN_W-1:0] adm_scale_dn_a1;
   wire [NUM_LANES*CNT_W-1:0] adm_min_limit_a1;
   wire [NUM_LANES*CNT_W-1:0] adm_hdrm_limit_a1;
   wire [NUM_LANES*CNT_W-1:0] adm_xoff_thr_a1;
@@ -352,7 +360,9 @@ module slb_adm (
   wire [NUM_LANES*DELTA_W-1:0] adm_delta_min_a1;
   wire [NUM_LANES*DELTA_W-1:0] adm_delta_hdrm_a1;
   wire [NUM_LANES*DELTA_W-1:0] adm_delta_level_a1;
-  wire [NUM_LANES*DELTA_W-1:0] adm_delta_shared_a1;
+  wire [NUM_LANES*(DELTA_W+MAX_DN)-1:0] adm_delta_shared_dn_a1;
+  wire [NUM_LANES*NUM_LANES*TERM_SH_W-1:0] adm_cm_term_pool_a1;
+  wire [NUM_LANES*NUM_LANES*TERM_SH_W-1:0] adm_cm_term_pg_a1;
 
   generate
     for (k = 0; k < NUM_LANES; k = k + 1) begin : g_a1
@@ -405,6 +415,8 @@ module slb_adm (
         .lossless(adm_lossless_a1[k]),
         .shift_up(shift_up),
         .shift_dn(shift_dn),
+        .scale_up(adm_scale_up_a1[k*SCALE_UP_W+:SCALE_UP_W]),
+        .scale_dn(adm_scale_dn_a1[k*SCALE_DN_W+:SCALE_DN_W]),
         .min_limit(adm_min_limit_a1[k*CNT_W+:CNT_W]),
         .hdrm_limit(adm_hdrm_limit_a1[k*CNT_W+:CNT_W]),
         .xoff_thr(adm_xoff_thr_a1[k*CNT_W+:CNT_W]),
@@ -419,20 +431,27 @@ module slb_adm (
         .delta_min(adm_delta_min_a1[k*DELTA_W+:DELTA_W]),
         .delta_hdrm(adm_delta_hdrm_a1[k*DELTA_W+:DELTA_W]),
         .delta_level(adm_delta_level_a1[k*DELTA_W+:DELTA_W]),
-        .delta_shared(adm_delta_shared_a1[k*DELTA_W+:DELTA_W])
+        .delta_shared_dn(adm_delta_shared_dn_a1[k*(DELTA_W+MAX_DN)+:DELTA_W+MAX_DN])
       );
 
       assign adm_pg_a1[k*PG_W+:PG_W] = pg;
       assign adm_pool_a1[k*POOL_W+:POOL_W] = pool;
       assign adm_cells_a1[k*CELL_W+:CELL_W] = req_cells[k*LEN_W+:CELL_W];
-      assign adm_shift_up_a1[k*SHIFT_UP_W+:SHIFT_UP_W] = shift_up;
-      assign adm_shift_dn_a1[k*SHIFT_DN_W+:SHIFT_DN_W] = shift_dn;
 
       // group t-2 is in A3 and on rel_rv_*, and commits in the next clock
       genvar lane;
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_hit
-        assign adm_cm_pg_hit_a1[k*NUM_LANES+lane] = adm_pg_a3[lane*PG_W+:PG_W] == pg;
-        assign adm_cm_pool_hit_a1[k*NUM_LANES+lane] = adm_pool_a3[lane*POOL_W+:POOL_W] == pool;
+        localparam HIT = k * NUM_LANES + lane;
+        wire cm_pg_hit = adm_pg_a3[lane*PG_W+:PG_W] == pg;
+        wire cm_pool_hit = adm_pool_a3[lane*POOL_W+:POOL_W] == pool;
+        wire [TERM_SH_W-1:0] cm_length = {{(TERM_SH_W - CELL_W) {1'b0}},
+            adm_cells_a3[lane*CELL_W+:CELL_W]};
+        assign adm_cm_pg_hit_a1[HIT] = cm_pg_hit;
+        assign adm_cm_pool_hit_a1[HIT] = cm_pool_hit;
+        assign adm_cm_term_pool_a1[HIT*TERM_SH_W+:TERM_SH_W] =
+            {TERM_SH_W{cm_pool_hit}} & (cm_length << shift_up);
+        assign adm_cm_term_pg_a1[HIT*TERM_SH_W+:TERM_SH_W] =
+            {TERM_SH_W{cm_pg_hit}} & (cm_length << shift_dn);
         assign adm_rel_pg_hit_a1[k*NUM_LANES+lane] = rel_rv_valid[lane] &&
             rel_rv_pg[lane*PG_W+:PG_W] == pg;
         assign adm_rel_pool_hit_a1[k*NUM_LANES+lane] = rel_rv_valid[lane] &&
@@ -491,8 +510,8 @@ module slb_adm (
   end
 
   always @(posedge clk) begin
-    adm_shift_up_a2 <= adm_shift_up_a1;
-    adm_shift_dn_a2 <= adm_shift_dn_a1;
+    adm_scale_up_a2 <= adm_scale_up_a1;
+    adm_scale_dn_a2 <= adm_scale_dn_a1;
     adm_min_limit_a2 <= adm_min_limit_a1;
     adm_hdrm_limit_a2 <= adm_hdrm_limit_a1;
     adm_xoff_thr_a2 <= adm_xoff_thr_a1;
@@ -511,7 +530,9 @@ module slb_adm (
     adm_delta_min_a2 <= adm_delta_min_a1;
     adm_delta_hdrm_a2 <= adm_delta_hdrm_a1;
     adm_delta_level_a2 <= adm_delta_level_a1;
-    adm_delta_shared_a2 <= adm_delta_shared_a1;
+    adm_delta_shared_dn_a2 <= adm_delta_shared_dn_a1;
+    adm_cm_term_pool_a2 <= adm_cm_term_pool_a1;
+    adm_cm_term_pg_a2 <= adm_cm_term_pg_a1;
     adm_free_a2 <= adm_free_a1;
     adm_free_up_a2 <= adm_free_up_a1;
     adm_shared_dn_a2 <= adm_shared_dn_a1;
@@ -528,13 +549,13 @@ module slb_adm (
   };
 
   wire [NUM_LANES-1:0] adm_valid_a2 = adm_req_a2 & adm_len_ok_a2 & adm_port_en_a2;
-  wire [NUM_CANDS*ROOM_W-1:0] adm_cand_min_a2;
-  wire [NUM_CANDS*ROOM_SH_W-1:0] adm_cand_shared_a2;
-  wire [NUM_CANDS*ROOM_W-1:0] adm_cand_free_a2;
-  wire [NUM_CANDS*ROOM_W-1:0] adm_cand_hdrm_a2;
-  wire [NUM_CANDS*ROOM_W-1:0] adm_cand_ghdrm_a2;
-  wire [NUM_CANDS*ROOM_W-1:0] adm_cand_total_a2;
-  wire [NUM_CANDS*ROOM_W-1:0] adm_cand_xoff_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_cand_min_a2;
+  wire [NUM_CANDS*CAND_SH_W-1:0] adm_cand_shared_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_cand_free_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_cand_hdrm_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_cand_ghdrm_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_cand_total_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_cand_xoff_a2;
   wire [NUM_LANES-1:0] adm_fits_min_a2;
   wire [NUM_LANES-1:0] adm_high_min_a2;
   wire [NUM_LANES-1:0] adm_fits_shared_a2;
@@ -576,8 +597,8 @@ module slb_adm (
         .SHIFT_DN_W(SHIFT_DN_W)
       ) u_room (
         .cells(adm_cells_a2[k*CELL_W+:CELL_W]),
-        .shift_up(adm_shift_up_a2[k*SHIFT_UP_W+:SHIFT_UP_W]),
-        .shift_dn(adm_shift_dn_a2[k*SHIFT_DN_W+:SHIFT_DN_W]),
+        .scale_up(adm_scale_up_a2[k*SCALE_UP_W+:SCALE_UP_W]),
+        .scale_dn(adm_scale_dn_a2[k*SCALE_DN_W+:SCALE_DN_W]),
         .min_limit(adm_min_limit_a2[k*CNT_W+:CNT_W]),
         .hdrm_limit(adm_hdrm_limit_a2[k*CNT_W+:CNT_W]),
         .xoff_thr(adm_xoff_thr_a2[k*CNT_W+:CNT_W]),
@@ -592,7 +613,7 @@ module slb_adm (
         .delta_min(adm_delta_min_a2[k*DELTA_W+:DELTA_W]),
         .delta_hdrm(adm_delta_hdrm_a2[k*DELTA_W+:DELTA_W]),
         .delta_level(adm_delta_level_a2[k*DELTA_W+:DELTA_W]),
-        .delta_shared(adm_delta_shared_a2[k*DELTA_W+:DELTA_W]),
+        .delta_shared_dn(adm_delta_shared_dn_a2[k*(DELTA_W+MAX_DN)+:DELTA_W+MAX_DN]),
         .ghdrm_free_base(adm_ghdrm_free_a2),
         .total_free_base(adm_total_free_a2),
         .adm_pg_hit(adm_cm_pg_hit_a2[k*NUM_LANES+:NUM_LANES]),
@@ -604,6 +625,8 @@ module slb_adm (
         .cm_take_hdrm(adm_take_hdrm_a4),
         .cm_take_ghdrm(adm_take_ghdrm_a4),
         .cm_cells(adm_cells_a4),
+        .cm_term_pool(adm_cm_term_pool_a2[k*NUM_LANES*TERM_SH_W+:NUM_LANES*TERM_SH_W]),
+        .cm_term_pg(adm_cm_term_pg_a2[k*NUM_LANES*TERM_SH_W+:NUM_LANES*TERM_SH_W]),
         .cm_admit_cells(adm_admit_cells_cm),
         .cm_ghdrm_cells(adm_ghdrm_cells_cm),
         .rel_cm_min(rel_cm_min),
@@ -615,13 +638,13 @@ module slb_adm (
         .term_shared_pool(adm_term_shared_pool_a2[TERM_BASE*TERM_SH_W+:NUM_TERMS*TERM_SH_W]),
         .term_shared_pg(adm_term_shared_pg_a2[TERM_BASE*TERM_SH_W+:NUM_TERMS*TERM_SH_W]),
         .term_cells(adm_term_cells_a2[NUM_TERMS*CELL_W-1:0]),
-        .cand_min(adm_cand_min_a2[FIRST*ROOM_W+:COUNT*ROOM_W]),
-        .cand_shared(adm_cand_shared_a2[FIRST*ROOM_SH_W+:COUNT*ROOM_SH_W]),
-        .cand_free(adm_cand_free_a2[FIRST*ROOM_W+:COUNT*ROOM_W]),
-        .cand_hdrm(adm_cand_hdrm_a2[FIRST*ROOM_W+:COUNT*ROOM_W]),
-        .cand_ghdrm(adm_cand_ghdrm_a2[FIRST*ROOM_W+:COUNT*ROOM_W]),
-        .cand_total(adm_cand_total_a2[FIRST*ROOM_W+:COUNT*ROOM_W]),
-        .cand_xoff(adm_cand_xoff_a2[FIRST*ROOM_W+:COUNT*ROOM_W]),
+        .cand_min(adm_cand_min_a2[FIRST*CAND_W+:COUNT*CAND_W]),
+        .cand_shared(adm_cand_shared_a2[FIRST*CAND_SH_W+:COUNT*CAND_SH_W]),
+        .cand_free(adm_cand_free_a2[FIRST*CAND_W+:COUNT*CAND_W]),
+        .cand_hdrm(adm_cand_hdrm_a2[FIRST*CAND_W+:COUNT*CAND_W]),
+        .cand_ghdrm(adm_cand_ghdrm_a2[FIRST*CAND_W+:COUNT*CAND_W]),
+        .cand_total(adm_cand_total_a2[FIRST*CAND_W+:COUNT*CAND_W]),
+        .cand_xoff(adm_cand_xoff_a2[FIRST*CAND_W+:COUNT*CAND_W]),
         .min_fits(adm_fits_min_a2[k]),
         .min_high(adm_high_min_a2[k]),
         .shared_fits(adm_fits_shared_a2[k]),
@@ -665,15 +688,15 @@ module slb_adm (
 
   reg [CREDIT_W-1:0] adm_rel_total_a3;
   reg [CREDIT_W-1:0] adm_rel_ghdrm_a3;
-  reg [NUM_LANES*SHIFT_UP_W-1:0] adm_shift_up_a3;
-  reg [NUM_LANES*SHIFT_DN_W-1:0] adm_shift_dn_a3;
-  reg [NUM_CANDS*ROOM_W-1:0] adm_cand_min_a3;
-  reg [NUM_CANDS*ROOM_SH_W-1:0] adm_cand_shared_a3;
-  reg [NUM_CANDS*ROOM_W-1:0] adm_cand_free_a3;
-  reg [NUM_CANDS*ROOM_W-1:0] adm_cand_hdrm_a3;
-  reg [NUM_CANDS*ROOM_W-1:0] adm_cand_ghdrm_a3;
-  reg [NUM_CANDS*ROOM_W-1:0] adm_cand_total_a3;
-  reg [NUM_CANDS*ROOM_W-1:0] adm_cand_xoff_a3;
+  reg [NUM_LANES*SCALE_UP_W-1:0] adm_scale_up_a3;
+  reg [NUM_LANES*SCALE_DN_W-1:0] adm_scale_dn_a3;
+  reg [NUM_CANDS*CAND_W-1:0] adm_cand_min_a3;
+  reg [NUM_CANDS*CAND_SH_W-1:0] adm_cand_shared_a3;
+  reg [NUM_CANDS*CAND_W-1:0] adm_cand_free_a3;
+  reg [NUM_CANDS*CAND_W-1:0] adm_cand_hdrm_a3;
+  reg [NUM_CANDS*CAND_W-1:0] adm_cand_ghdrm_a3;
+  reg [NUM_CANDS*CAND_W-1:0] adm_cand_total_a3;
+  reg [NUM_CANDS*CAND_W-1:0] adm_cand_xoff_a3;
   reg [NUM_LANES-1:0] adm_fits_min_a3;
   reg [NUM_LANES-1:0] adm_high_min_a3;
   reg [NUM_LANES-1:0] adm_fits_shared_a3;
@@ -723,8 +746,8 @@ module slb_adm (
   end
 
   always @(posedge clk) begin
-    adm_shift_up_a3 <= adm_shift_up_a2;
-    adm_shift_dn_a3 <= adm_shift_dn_a2;
+    adm_scale_up_a3 <= adm_scale_up_a2;
+    adm_scale_dn_a3 <= adm_scale_dn_a2;
     adm_rel_total_a3 <= level_sum(rel_total_a2);
     adm_fits_min_a3 <= adm_fits_min_a2;
     adm_high_min_a3 <= adm_high_min_a2;
@@ -761,21 +784,18 @@ module slb_adm (
   wire [NUM_LANES-1:0] adm_take_hdrm_a3;
   wire [NUM_LANES-1:0] adm_take_ghdrm_a3;
   wire [NUM_LANES-1:0] adm_xoff_a3;
-  wire [NUM_LANES*REASON_W-1:0] adm_reason_a3;
+  wire [NUM_LANES-1:0] adm_total_ok_a3;
 
   slb_adm_resolve #(
     .NUM_PORTS(NUM_PORTS),
     .NUM_PRIOS(NUM_PRIOS),
-    .ROOM_W(ROOM_W),
-    .ROOM_SH_W(ROOM_SH_W),
+    .CAND_W(CAND_W),
+    .CAND_SH_W(CAND_SH_W),
     .CREDIT_W(CREDIT_W),
-    .CREDIT_SH_W(CREDIT_SH_W),
     .SHIFT_UP_W(SHIFT_UP_W),
     .SHIFT_DN_W(SHIFT_DN_W)
   ) u_resolve (
     .valid(adm_valid_a3),
-    .len_ok(adm_len_ok_a3),
-    .port_en(adm_port_en_a3),
     .lossless(adm_lossless_a3),
     .last_min(adm_take_min_a4),
     .last_shared(adm_take_shared_a4),
@@ -802,8 +822,8 @@ module slb_adm (
     .high_ghdrm(adm_high_ghdrm_a3),
     .high_total(adm_high_total_a3),
     .high_xoff(adm_high_xoff_a3),
-    .shift_up_all(adm_shift_up_a3),
-    .shift_dn_all(adm_shift_dn_a3),
+    .scale_up_all(adm_scale_up_a3),
+    .scale_dn_all(adm_scale_dn_a3),
     .rel_pg_hit(adm_rel_pg_hit_a3),
     .rel_pool_hit(adm_rel_pool_hit_a3),
     .rel_valid(adm_rel_valid_a3),
@@ -813,15 +833,23 @@ module slb_adm (
     .rel_cm_shared(rel_cm_shared),
     .rel_cm_hdrm(rel_cm_hdrm),
     .rel_cm_ghdrm(rel_cm_ghdrm),
-    .rel_level(rel_level_cm),
-    .rel_total(rel_total_cm),
     .take_min(adm_take_min_a3),
     .take_shared(adm_take_shared_a3),
     .take_hdrm(adm_take_hdrm_a3),
     .take_ghdrm(adm_take_ghdrm_a3),
     .xoff(adm_xoff_a3),
-    .reason(adm_reason_a3)
+    .total_pass(adm_total_ok_a3)
   );
+
+  // the length and port checks decide the reason ahead of the loop
+  reg [NUM_LANES*REASON_W-1:0] adm_check_reason_a3;
+  always @* begin
+    for (check_lane = 0; check_lane < NUM_LANES; check_lane = check_lane + 1) begin
+      adm_check_reason_a3[check_lane*REASON_W+:REASON_W] =
+          !adm_len_ok_a3[check_lane] ? REASON_BAD_LEN :
+          !adm_port_en_a3[check_lane] ? REASON_PORT_OFF : REASON_NONE;
+    end
+  end
 
   // commit bus
   always @(posedge clk or negedge rst_n) begin
@@ -831,7 +859,9 @@ module slb_adm (
       adm_take_shared_a4 <= {NUM_LANES{1'b0}};
       adm_take_hdrm_a4 <= {NUM_LANES{1'b0}};
       adm_take_ghdrm_a4 <= {NUM_LANES{1'b0}};
-      adm_reason_a4 <= {(NUM_LANES * REASON_W) {1'b0}};
+      adm_checked_a4 <= {NUM_LANES{1'b0}};
+      adm_check_reason_a4 <= {(NUM_LANES * REASON_W) {1'b0}};
+      adm_total_ok_a4 <= {NUM_LANES{1'b0}};
       adm_xoff_a4 <= {NUM_LANES{1'b0}};
       adm_pg_a4 <= {(NUM_LANES * PG_W) {1'b0}};
       adm_queue_a4 <= {(NUM_LANES * QUEUE_W) {1'b0}};
@@ -844,7 +874,9 @@ module slb_adm (
       adm_take_shared_a4 <= adm_take_shared_a3;
       adm_take_hdrm_a4 <= adm_take_hdrm_a3;
       adm_take_ghdrm_a4 <= adm_take_ghdrm_a3;
-      adm_reason_a4 <= adm_reason_a3;
+      adm_checked_a4 <= adm_len_ok_a3 & adm_port_en_a3;
+      adm_check_reason_a4 <= adm_check_reason_a3;
+      adm_total_ok_a4 <= adm_total_ok_a3;
       adm_xoff_a4 <= adm_xoff_a3;
       adm_pg_a4 <= adm_pg_a3;
       adm_queue_a4 <= adm_queue_a3;
@@ -863,9 +895,15 @@ module slb_adm (
   assign cm_xoff = adm_xoff_a4;
 
   // A4: response
+  reg [NUM_LANES*REASON_W-1:0] adm_reason_a4;
   reg [NUM_LANES-1:0] adm_lossless_drop_a4;
   always @* begin
     for (drop_lane = 0; drop_lane < NUM_LANES; drop_lane = drop_lane + 1) begin
+      adm_reason_a4[drop_lane*REASON_W+:REASON_W] =
+          !adm_checked_a4[drop_lane] ? adm_check_reason_a4[drop_lane*REASON_W+:REASON_W] :
+          !adm_total_ok_a4[drop_lane] ? REASON_BUF_FULL :
+          adm_admit_a4[drop_lane] ? REASON_NONE :
+          adm_lossless_a4[drop_lane] ? REASON_LOSSLESS : REASON_LOSSY;
       adm_lossless_drop_a4[drop_lane] = adm_req_a4[drop_lane] && adm_lossless_a4[drop_lane] &&
           (adm_reason_a4[drop_lane*REASON_W+:REASON_W] == REASON_BUF_FULL ||
            adm_reason_a4[drop_lane*REASON_W+:REASON_W] == REASON_LOSSLESS);

@@ -34,6 +34,8 @@ module slb_adm_read (
   lossless,
   shift_up,
   shift_dn,
+  scale_up,
+  scale_dn,
   min_limit,
   hdrm_limit,
   xoff_thr,
@@ -48,7 +50,7 @@ module slb_adm_read (
   delta_min,
   delta_hdrm,
   delta_level,
-  delta_shared
+  delta_shared_dn
 );
   parameter NUM_PORTS = 16;
   parameter NUM_PRIOS = 8;
@@ -66,6 +68,8 @@ module slb_adm_read (
   localparam LEVEL_VEC_W = NUM_LANES * LEVEL_W;
   localparam MAX_UP = (1 << SHIFT_UP_W) - 1;
   localparam MAX_DN = (1 << SHIFT_DN_W) - 1;
+  localparam SCALE_UP_W = 1 << SHIFT_UP_W;
+  localparam SCALE_DN_W = 1 << SHIFT_DN_W;
   localparam [31:0] PRIOS_WORD = NUM_PRIOS;
   localparam [PG_W-1:0] PRIOS_PER_PORT = PRIOS_WORD[PG_W-1:0];
 
@@ -111,6 +115,8 @@ module slb_adm_read (
   output wire lossless;
   output wire [SHIFT_UP_W-1:0] shift_up;
   output wire [SHIFT_DN_W-1:0] shift_dn;
+  output wire [SCALE_UP_W-1:0] scale_up;
+  output wire [SCALE_DN_W-1:0] scale_dn;
   output wire [CNT_W-1:0] min_limit;
   output wire [CNT_W-1:0] hdrm_limit;
   output wire [CNT_W-1:0] xoff_thr;
@@ -129,7 +135,7 @@ module slb_adm_read (
   output wire [DELTA_W-1:0] delta_min;
   output wire [DELTA_W-1:0] delta_hdrm;
   output wire [DELTA_W-1:0] delta_level;
-  output wire [DELTA_W-1:0] delta_shared;
+  output wire [DELTA_W+MAX_DN-1:0] delta_shared_dn;
 
   function [DELTA_W-1:0] delta_sum;
     input [VEC_W-1:0] value;
@@ -182,6 +188,8 @@ module slb_adm_read (
   // one of the two shifts is always zero
   assign shift_up = alpha_below_one ? {SHIFT_UP_W{1'b0}} : alpha_up[SHIFT_UP_W-1:0];
   assign shift_dn = alpha_below_one ? alpha_dn[SHIFT_DN_W-1:0] : {SHIFT_DN_W{1'b0}};
+  assign scale_up = {{(SCALE_UP_W - 1) {1'b0}}, 1'b1} << shift_up;
+  assign scale_dn = {{(SCALE_DN_W - 1) {1'b0}}, 1'b1} << shift_dn;
   assign free = pool_free[pool*BASE_W+:BASE_W];
   assign free_up = {{MAX_UP{free[BASE_W-1]}}, free} << shift_up;
   assign shared_dn = {{MAX_DN{1'b0}}, pg_shared} << shift_dn;
@@ -233,6 +241,7 @@ module slb_adm_read (
   assign delta_min = delta_sum(add_min) - delta_sum(sub_min);
   assign delta_hdrm = delta_sum(add_hdrm) - delta_sum(sub_hdrm);
   assign delta_level = delta_sum(add_level) - level_sum(sub_level);
-  assign delta_shared = delta_sum(add_shared) - delta_sum(sub_shared);
+  wire [DELTA_W-1:0] delta_shared = delta_sum(add_shared) - delta_sum(sub_shared);
+  assign delta_shared_dn = {{MAX_DN{delta_shared[DELTA_W-1]}}, delta_shared} << shift_dn;
 
 endmodule

@@ -1,7 +1,5 @@
 module slb_adm_resolve (
   valid,
-  len_ok,
-  port_en,
   lossless,
   last_min,
   last_shared,
@@ -28,8 +26,8 @@ module slb_adm_resolve (
   high_ghdrm,
   high_total,
   high_xoff,
-  shift_up_all,
-  shift_dn_all,
+  scale_up_all,
+  scale_dn_all,
   rel_pg_hit,
   rel_pool_hit,
   rel_valid,
@@ -39,30 +37,31 @@ module slb_adm_resolve (
   rel_cm_shared,
   rel_cm_hdrm,
   rel_cm_ghdrm,
-  rel_level,
-  rel_total,
   take_min,
   take_shared,
   take_hdrm,
   take_ghdrm,
   xoff,
-  reason
+  total_pass
 );
   parameter NUM_PORTS = 16;
   parameter NUM_PRIOS = 8;
   /* verilator lint_off UNUSEDPARAM */
   `include "slb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
-  parameter ROOM_W = 10;
-  parameter ROOM_SH_W = 17;
+  parameter CAND_W = 11;
+  parameter CAND_SH_W = 18;
   parameter CREDIT_W = 9;
-  parameter CREDIT_SH_W = 15;
   parameter SHIFT_UP_W = 2;
   parameter SHIFT_DN_W = 3;
 
   localparam VEC_W = NUM_LANES * CELL_W;
-  localparam LEVEL_W = CELL_W + 2;
-  localparam LEVEL_VEC_W = NUM_LANES * LEVEL_W;
+  localparam SCALE_UP_W = 1 << SHIFT_UP_W;
+  localparam SCALE_DN_W = 1 << SHIFT_DN_W;
+
+  // a candidate plus its credit
+  localparam CMP_W = CAND_W + 1;
+  localparam CMP_SH_W = CAND_SH_W + 1;
 
   // candidate rooms of lane k start at CAND_BASE * (2^k - 1), 2^(NUM_LANES + k) of them
   localparam CAND_BASE = 1 << NUM_LANES;
@@ -95,8 +94,6 @@ module slb_adm_resolve (
 
   // lanes
   input wire [NUM_LANES-1:0] valid;
-  input wire [NUM_LANES-1:0] len_ok;
-  input wire [NUM_LANES-1:0] port_en;
   input wire [NUM_LANES-1:0] lossless;
 
   // outcome of group t-1, one-hot per lane
@@ -106,13 +103,13 @@ module slb_adm_resolve (
   input wire [NUM_LANES-1:0] last_ghdrm;
 
   // candidate rooms and the range of each room
-  input wire [NUM_CANDS*ROOM_W-1:0] cand_min;
-  input wire [NUM_CANDS*ROOM_SH_W-1:0] cand_shared;
-  input wire [NUM_CANDS*ROOM_W-1:0] cand_free;
-  input wire [NUM_CANDS*ROOM_W-1:0] cand_hdrm;
-  input wire [NUM_CANDS*ROOM_W-1:0] cand_ghdrm;
-  input wire [NUM_CANDS*ROOM_W-1:0] cand_total;
-  input wire [NUM_CANDS*ROOM_W-1:0] cand_xoff;
+  input wire [NUM_CANDS*CAND_W-1:0] cand_min;
+  input wire [NUM_CANDS*CAND_SH_W-1:0] cand_shared;
+  input wire [NUM_CANDS*CAND_W-1:0] cand_free;
+  input wire [NUM_CANDS*CAND_W-1:0] cand_hdrm;
+  input wire [NUM_CANDS*CAND_W-1:0] cand_ghdrm;
+  input wire [NUM_CANDS*CAND_W-1:0] cand_total;
+  input wire [NUM_CANDS*CAND_W-1:0] cand_xoff;
   input wire [NUM_LANES-1:0] fits_min;
   input wire [NUM_LANES-1:0] fits_shared;
   input wire [NUM_LANES-1:0] fits_free;
@@ -129,8 +126,8 @@ module slb_adm_resolve (
   input wire [NUM_LANES-1:0] high_xoff;
 
   // release group t-1 and the parts of group t-2
-  input wire [NUM_LANES*SHIFT_UP_W-1:0] shift_up_all;
-  input wire [NUM_LANES*SHIFT_DN_W-1:0] shift_dn_all;
+  input wire [NUM_LANES*SCALE_UP_W-1:0] scale_up_all;
+  input wire [NUM_LANES*SCALE_DN_W-1:0] scale_dn_all;
   input wire [NUM_LANES*NUM_LANES-1:0] rel_pg_hit;
   input wire [NUM_LANES*NUM_LANES-1:0] rel_pool_hit;
   input wire [NUM_LANES-1:0] rel_valid;
@@ -140,8 +137,6 @@ module slb_adm_resolve (
   input wire [VEC_W-1:0] rel_cm_shared;
   input wire [VEC_W-1:0] rel_cm_hdrm;
   input wire [VEC_W-1:0] rel_cm_ghdrm;
-  input wire [LEVEL_VEC_W-1:0] rel_level;
-  input wire [LEVEL_VEC_W-1:0] rel_total;
 
   // outcome of this group
   output wire [NUM_LANES-1:0] take_min;
@@ -149,7 +144,7 @@ module slb_adm_resolve (
   output wire [NUM_LANES-1:0] take_hdrm;
   output wire [NUM_LANES-1:0] take_ghdrm;
   output wire [NUM_LANES-1:0] xoff;
-  output wire [NUM_LANES*REASON_W-1:0] reason;
+  output wire [NUM_LANES-1:0] total_pass;
 
   // a guess holds one OUTCOME_W field per earlier lane
   function integer guess_valid;
@@ -182,80 +177,104 @@ module slb_adm_resolve (
     end
   endfunction
 
-  function [CREDIT_W-1:0] level_sum;
-    input [LEVEL_VEC_W-1:0] value;
-    integer lane;
-    begin
-      level_sum = {CREDIT_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        level_sum = level_sum + {{(CREDIT_W - LEVEL_W) {1'b0}}, value[lane*LEVEL_W+:LEVEL_W]};
-      end
-    end
-  endfunction
-
-  function [CREDIT_W-1:0] narrow_sum;
-    input [VEC_W-1:0] value;
-    integer lane;
-    begin
-      narrow_sum = {CREDIT_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        narrow_sum = narrow_sum + {{(CREDIT_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]};
-      end
-    end
-  endfunction
-
   wire [NUM_LANES-1:0] last_admit = last_min | last_shared | last_hdrm | last_ghdrm;
   wire [NUM_LANES-1:0] last_level = last_shared | last_hdrm | last_ghdrm;
   genvar k;
 
   // release credits of group t-1, off the loop
 
-  // Every subset of the three release lanes is summed once for all
-  // admission lanes, which then pick theirs with registered match bits. The
-  // buffer total and global headroom sums also take in group t-2.
-  localparam NUM_SUBSETS = 1 << NUM_LANES;
-  wire [NUM_SUBSETS*CREDIT_W-1:0] rel_min_sum_a3;
-  wire [NUM_SUBSETS*CREDIT_W-1:0] rel_shared_sum_a3;
-  wire [NUM_SUBSETS*CREDIT_W-1:0] rel_hdrm_sum_a3;
-  wire [NUM_SUBSETS*CREDIT_W-1:0] rel_level_sum_a3;
-  wire [NUM_SUBSETS*CREDIT_W-1:0] rel_ghdrm_sum_a3;
-  wire [NUM_SUBSETS*CREDIT_W-1:0] rel_total_sum_a3;
+  // The credits stay in carry-save form, so the only carry chain behind
+  // rel_cm_* is the sign of each compare. The buffer total and global
+  // headroom credits also take in group t-2 and are the same for every lane.
+  localparam NUM_TOTAL_TERMS = 2 * NUM_LANES + 1;
+  localparam NUM_GHDRM_TERMS = NUM_LANES + 1;
 
-  generate
-    for (k = 0; k < NUM_SUBSETS; k = k + 1) begin : g_subset
-      wire [VEC_W-1:0] min_parts;
-      wire [VEC_W-1:0] shared_parts;
-      wire [VEC_W-1:0] hdrm_parts;
-      wire [VEC_W-1:0] ghdrm_parts;
-      wire [LEVEL_VEC_W-1:0] level_parts;
-      wire [LEVEL_VEC_W-1:0] total_parts;
-      genvar lane;
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
-        localparam TAKEN = ((k >> lane) & 1) == 1;
-        assign min_parts[lane*CELL_W+:CELL_W] = {CELL_W{TAKEN}} & rel_cm_min[lane*CELL_W+:CELL_W];
-        assign shared_parts[lane*CELL_W+:CELL_W] =
-            {CELL_W{TAKEN}} & rel_cm_shared[lane*CELL_W+:CELL_W];
-        assign hdrm_parts[lane*CELL_W+:CELL_W] =
-            {CELL_W{TAKEN}} & rel_cm_hdrm[lane*CELL_W+:CELL_W];
-        assign ghdrm_parts[lane*CELL_W+:CELL_W] =
-            {CELL_W{TAKEN}} & rel_cm_ghdrm[lane*CELL_W+:CELL_W];
-        assign level_parts[lane*LEVEL_W+:LEVEL_W] =
-            {LEVEL_W{TAKEN}} & rel_level[lane*LEVEL_W+:LEVEL_W];
-        assign total_parts[lane*LEVEL_W+:LEVEL_W] =
-            {LEVEL_W{TAKEN}} & rel_total[lane*LEVEL_W+:LEVEL_W];
+  function [CMP_W-1:0] widen;
+    input [CAND_W-1:0] room;
+    begin
+      widen = {{(CMP_W - CAND_W) {room[CAND_W-1]}}, room};
+    end
+  endfunction
+
+  function [CMP_W-1:0] part;
+    input [CELL_W-1:0] value;
+    input hit;
+    begin
+      part = {{(CMP_W - CELL_W) {1'b0}}, {CELL_W{hit}} & value};
+    end
+  endfunction
+
+  // a part scaled by a one-hot shift
+  function [CMP_SH_W-1:0] part_scaled;
+    input [CELL_W-1:0] value;
+    input hit;
+    input [SCALE_DN_W-1:0] scale;
+    integer shift;
+    begin
+      part_scaled = {CMP_SH_W{1'b0}};
+      for (shift = 0; shift < SCALE_DN_W; shift = shift + 1) begin
+        part_scaled = part_scaled | ({CMP_SH_W{scale[shift] & hit}} &
+            ({{(CMP_SH_W - CELL_W) {1'b0}}, value} << shift));
       end
-      assign rel_min_sum_a3[k*CREDIT_W+:CREDIT_W] = narrow_sum(min_parts);
-      assign rel_shared_sum_a3[k*CREDIT_W+:CREDIT_W] = narrow_sum(shared_parts);
-      assign rel_hdrm_sum_a3[k*CREDIT_W+:CREDIT_W] = narrow_sum(hdrm_parts);
-      assign rel_level_sum_a3[k*CREDIT_W+:CREDIT_W] = level_sum(level_parts);
-      assign rel_ghdrm_sum_a3[k*CREDIT_W+:CREDIT_W] = rel_ghdrm_old +
-          narrow_sum(ghdrm_parts);
-      assign rel_total_sum_a3[k*CREDIT_W+:CREDIT_W] = rel_total_old + level_sum(total_parts);
+    end
+  endfunction
+
+  wire [NUM_TOTAL_TERMS*CMP_W-1:0] credit_total_terms;
+  wire [NUM_GHDRM_TERMS*CMP_W-1:0] credit_ghdrm_terms;
+  wire [CMP_W-1:0] credit_total_sum;
+  wire [CMP_W-1:0] credit_total_carry;
+  wire [CMP_W-1:0] credit_ghdrm_sum;
+  wire [CMP_W-1:0] credit_ghdrm_carry;
+
+  assign credit_total_terms[CMP_W-1:0] = {{(CMP_W - CREDIT_W) {1'b0}}, rel_total_old};
+  assign credit_ghdrm_terms[CMP_W-1:0] = {{(CMP_W - CREDIT_W) {1'b0}}, rel_ghdrm_old};
+
+  // Each release lane's four parts are compressed before its valid bit
+  // gates them, so the registered valid bits stay off the front of the tree.
+  generate
+    for (k = 0; k < NUM_LANES; k = k + 1) begin : g_credit
+      wire [4*CMP_W-1:0] lane_parts = {
+        part(rel_cm_ghdrm[k*CELL_W+:CELL_W], 1'b1),
+        part(rel_cm_hdrm[k*CELL_W+:CELL_W], 1'b1),
+        part(rel_cm_shared[k*CELL_W+:CELL_W], 1'b1),
+        part(rel_cm_min[k*CELL_W+:CELL_W], 1'b1)
+      };
+      wire [CMP_W-1:0] lane_sum;
+      wire [CMP_W-1:0] lane_carry;
+
+      slb_adm_csa #(
+        .NUM_TERMS(4),
+        .WIDTH(CMP_W)
+      ) u_lane (
+        .terms(lane_parts),
+        .sum(lane_sum),
+        .carry(lane_carry)
+      );
+
+      assign credit_total_terms[(1+2*k)*CMP_W+:2*CMP_W] = {{CMP_W{rel_valid[k]}} & lane_carry,
+          {CMP_W{rel_valid[k]}} & lane_sum};
+      assign credit_ghdrm_terms[(1+k)*CMP_W+:CMP_W] =
+          part(rel_cm_ghdrm[k*CELL_W+:CELL_W], rel_valid[k]);
     end
   endgenerate
 
-  wire [CREDIT_W-1:0] adm_credit_ghdrm_a3 = rel_ghdrm_sum_a3[rel_valid*CREDIT_W+:CREDIT_W];
-  wire [CREDIT_W-1:0] adm_credit_total_a3 = rel_total_sum_a3[rel_valid*CREDIT_W+:CREDIT_W];
+  slb_adm_csa #(
+    .NUM_TERMS(NUM_TOTAL_TERMS),
+    .WIDTH(CMP_W)
+  ) u_credit_total (
+    .terms(credit_total_terms),
+    .sum(credit_total_sum),
+    .carry(credit_total_carry)
+  );
+
+  slb_adm_csa #(
+    .NUM_TERMS(NUM_GHDRM_TERMS),
+    .WIDTH(CMP_W)
+  ) u_credit_ghdrm (
+    .terms(credit_ghdrm_terms),
+    .sum(credit_ghdrm_sum),
+    .carry(credit_ghdrm_carry)
+  );
 
   // the resolve loop, lanes 0 to 2 in order
 
@@ -271,17 +290,86 @@ module slb_adm_resolve (
       // credits from the release lanes that hit this lane's pg or pool
       wire [NUM_LANES-1:0] pg_hits = rel_pg_hit[k*NUM_LANES+:NUM_LANES];
       wire [NUM_LANES-1:0] pool_hits = rel_pool_hit[k*NUM_LANES+:NUM_LANES];
-      wire [SHIFT_UP_W-1:0] shift_up = shift_up_all[k*SHIFT_UP_W+:SHIFT_UP_W];
-      wire [SHIFT_DN_W-1:0] shift_dn = shift_dn_all[k*SHIFT_DN_W+:SHIFT_DN_W];
-      wire [CREDIT_W-1:0] credit_min = rel_min_sum_a3[pg_hits*CREDIT_W+:CREDIT_W];
-      wire [CREDIT_W-1:0] credit_hdrm = rel_hdrm_sum_a3[pg_hits*CREDIT_W+:CREDIT_W];
-      wire [CREDIT_W-1:0] credit_level = rel_level_sum_a3[pg_hits*CREDIT_W+:CREDIT_W];
-      wire [CREDIT_W-1:0] credit_free = rel_shared_sum_a3[pool_hits*CREDIT_W+:CREDIT_W];
-      wire [CREDIT_W-1:0] credit_pg_shared = rel_shared_sum_a3[pg_hits*CREDIT_W+:CREDIT_W];
-      wire [CREDIT_SH_W-1:0] credit_pool_up =
-          {{(CREDIT_SH_W - CREDIT_W) {1'b0}}, credit_free} << shift_up;
-      wire [CREDIT_SH_W-1:0] credit_pg_dn =
-          {{(CREDIT_SH_W - CREDIT_W) {1'b0}}, credit_pg_shared} << shift_dn;
+      wire [SCALE_DN_W-1:0] scale_up = {{(SCALE_DN_W - SCALE_UP_W) {1'b0}},
+          scale_up_all[k*SCALE_UP_W+:SCALE_UP_W]};
+      wire [SCALE_DN_W-1:0] scale_dn = scale_dn_all[k*SCALE_DN_W+:SCALE_DN_W];
+      wire [NUM_LANES*CMP_W-1:0] min_terms;
+      wire [NUM_LANES*CMP_W-1:0] hdrm_terms;
+      wire [NUM_LANES*CMP_W-1:0] free_terms;
+      wire [3*NUM_LANES*CMP_W-1:0] level_terms;
+      wire [2*NUM_LANES*CMP_SH_W-1:0] shared_terms;
+      genvar lane;
+      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
+        wire [CELL_W-1:0] shared_part = rel_cm_shared[lane*CELL_W+:CELL_W];
+        wire [CELL_W-1:0] hdrm_part = rel_cm_hdrm[lane*CELL_W+:CELL_W];
+        wire [CELL_W-1:0] ghdrm_part = rel_cm_ghdrm[lane*CELL_W+:CELL_W];
+        assign min_terms[lane*CMP_W+:CMP_W] = part(rel_cm_min[lane*CELL_W+:CELL_W], pg_hits[lane]);
+        assign hdrm_terms[lane*CMP_W+:CMP_W] = part(hdrm_part, pg_hits[lane]);
+        assign free_terms[lane*CMP_W+:CMP_W] = part(shared_part, pool_hits[lane]);
+        assign level_terms[3*lane*CMP_W+:CMP_W] = part(shared_part, pg_hits[lane]);
+        assign level_terms[(3*lane+1)*CMP_W+:CMP_W] = part(hdrm_part, pg_hits[lane]);
+        assign level_terms[(3*lane+2)*CMP_W+:CMP_W] = part(ghdrm_part, pg_hits[lane]);
+        assign shared_terms[2*lane*CMP_SH_W+:CMP_SH_W] =
+            part_scaled(shared_part, pool_hits[lane], scale_up);
+        assign shared_terms[(2*lane+1)*CMP_SH_W+:CMP_SH_W] =
+            part_scaled(shared_part, pg_hits[lane], scale_dn);
+      end
+
+      wire [CMP_W-1:0] min_credit_sum;
+      wire [CMP_W-1:0] min_credit_carry;
+      wire [CMP_W-1:0] hdrm_credit_sum;
+      wire [CMP_W-1:0] hdrm_credit_carry;
+      wire [CMP_W-1:0] free_credit_sum;
+      wire [CMP_W-1:0] free_credit_carry;
+      wire [CMP_W-1:0] level_credit_sum;
+      wire [CMP_W-1:0] level_credit_carry;
+      wire [CMP_SH_W-1:0] shared_credit_sum;
+      wire [CMP_SH_W-1:0] shared_credit_carry;
+
+      slb_adm_csa #(
+        .NUM_TERMS(NUM_LANES),
+        .WIDTH(CMP_W)
+      ) u_credit_min (
+        .terms(min_terms),
+        .sum(min_credit_sum),
+        .carry(min_credit_carry)
+      );
+
+      slb_adm_csa #(
+        .NUM_TERMS(NUM_LANES),
+        .WIDTH(CMP_W)
+      ) u_credit_hdrm (
+        .terms(hdrm_terms),
+        .sum(hdrm_credit_sum),
+        .carry(hdrm_credit_carry)
+      );
+
+      slb_adm_csa #(
+        .NUM_TERMS(NUM_LANES),
+        .WIDTH(CMP_W)
+      ) u_credit_free (
+        .terms(free_terms),
+        .sum(free_credit_sum),
+        .carry(free_credit_carry)
+      );
+
+      slb_adm_csa #(
+        .NUM_TERMS(3 * NUM_LANES),
+        .WIDTH(CMP_W)
+      ) u_credit_level (
+        .terms(level_terms),
+        .sum(level_credit_sum),
+        .carry(level_credit_carry)
+      );
+
+      slb_adm_csa #(
+        .NUM_TERMS(2 * NUM_LANES),
+        .WIDTH(CMP_SH_W)
+      ) u_credit_shared (
+        .terms(shared_terms),
+        .sum(shared_credit_sum),
+        .carry(shared_credit_carry)
+      );
 
       wire [NUM_ROOMS-1:0] in_range;
       wire [NUM_ROOMS-1:0] above;
@@ -311,55 +399,102 @@ module slb_adm_resolve (
       genvar earlier;
       for (earlier = 0; earlier < NUM_EARLIER; earlier = earlier + 1) begin : g_prev
         localparam GROUP = FIRST + earlier * CAND_BASE;
-        wire [CAND_BASE*ROOM_W-1:0] min_group = cand_min[GROUP*ROOM_W+:CAND_BASE*ROOM_W];
-        wire [CAND_BASE*ROOM_W-1:0] free_group =
-            cand_free[GROUP*ROOM_W+:CAND_BASE*ROOM_W];
-        wire [CAND_BASE*ROOM_W-1:0] hdrm_group =
-            cand_hdrm[GROUP*ROOM_W+:CAND_BASE*ROOM_W];
-        wire [CAND_BASE*ROOM_W-1:0] ghdrm_group =
-            cand_ghdrm[GROUP*ROOM_W+:CAND_BASE*ROOM_W];
-        wire [CAND_BASE*ROOM_W-1:0] total_group =
-            cand_total[GROUP*ROOM_W+:CAND_BASE*ROOM_W];
-        wire [CAND_BASE*ROOM_W-1:0] xoff_group =
-            cand_xoff[GROUP*ROOM_W+:CAND_BASE*ROOM_W];
-        wire [CAND_BASE*ROOM_SH_W-1:0] shared_group =
-            cand_shared[GROUP*ROOM_SH_W+:CAND_BASE*ROOM_SH_W];
-        wire [ROOM_W-1:0] min_room = min_group[last_min*ROOM_W+:ROOM_W];
-        wire [ROOM_W-1:0] free_room = free_group[last_shared*ROOM_W+:ROOM_W];
-        wire [ROOM_W-1:0] hdrm_room = hdrm_group[last_hdrm*ROOM_W+:ROOM_W];
-        wire [ROOM_W-1:0] ghdrm_room = ghdrm_group[last_ghdrm*ROOM_W+:ROOM_W];
-        wire [ROOM_W-1:0] total_room = total_group[last_admit*ROOM_W+:ROOM_W];
-        wire [ROOM_W-1:0] xoff_room = xoff_group[last_level*ROOM_W+:ROOM_W];
-        wire [ROOM_SH_W-1:0] shared_room = shared_group[last_shared*ROOM_SH_W+:ROOM_SH_W];
+        wire [CAND_BASE*CAND_W-1:0] min_group = cand_min[GROUP*CAND_W+:CAND_BASE*CAND_W];
+        wire [CAND_BASE*CAND_W-1:0] free_group =
+            cand_free[GROUP*CAND_W+:CAND_BASE*CAND_W];
+        wire [CAND_BASE*CAND_W-1:0] hdrm_group =
+            cand_hdrm[GROUP*CAND_W+:CAND_BASE*CAND_W];
+        wire [CAND_BASE*CAND_W-1:0] ghdrm_group =
+            cand_ghdrm[GROUP*CAND_W+:CAND_BASE*CAND_W];
+        wire [CAND_BASE*CAND_W-1:0] total_group =
+            cand_total[GROUP*CAND_W+:CAND_BASE*CAND_W];
+        wire [CAND_BASE*CAND_W-1:0] xoff_group =
+            cand_xoff[GROUP*CAND_W+:CAND_BASE*CAND_W];
+        wire [CAND_BASE*CAND_SH_W-1:0] shared_group =
+            cand_shared[GROUP*CAND_SH_W+:CAND_BASE*CAND_SH_W];
+        wire [CAND_W-1:0] min_room = min_group[last_min*CAND_W+:CAND_W];
+        wire [CAND_W-1:0] free_room = free_group[last_shared*CAND_W+:CAND_W];
+        wire [CAND_W-1:0] hdrm_room = hdrm_group[last_hdrm*CAND_W+:CAND_W];
+        wire [CAND_W-1:0] ghdrm_room = ghdrm_group[last_ghdrm*CAND_W+:CAND_W];
+        wire [CAND_W-1:0] total_room = total_group[last_admit*CAND_W+:CAND_W];
+        wire [CAND_W-1:0] xoff_room = xoff_group[last_level*CAND_W+:CAND_W];
+        wire [CAND_SH_W-1:0] shared_room = shared_group[last_shared*CAND_SH_W+:CAND_SH_W];
 
         // a candidate passes when it stays at or above zero after the credit
-        wire [ROOM_W:0] min_sum = {min_room[ROOM_W-1], min_room} +
-            {{(ROOM_W + 1 - CREDIT_W) {1'b0}}, credit_min};
-        wire [ROOM_W:0] free_sum = {free_room[ROOM_W-1], free_room} +
-            {{(ROOM_W + 1 - CREDIT_W) {1'b0}}, credit_free};
-        wire [ROOM_W:0] hdrm_sum = {hdrm_room[ROOM_W-1], hdrm_room} +
-            {{(ROOM_W + 1 - CREDIT_W) {1'b0}}, credit_hdrm};
-        wire [ROOM_W:0] ghdrm_sum = {ghdrm_room[ROOM_W-1], ghdrm_room} +
-            {{(ROOM_W + 1 - CREDIT_W) {1'b0}}, adm_credit_ghdrm_a3};
-        wire [ROOM_W:0] total_sum = {total_room[ROOM_W-1], total_room} +
-            {{(ROOM_W + 1 - CREDIT_W) {1'b0}}, adm_credit_total_a3};
-        wire [ROOM_W:0] xoff_sum = {xoff_room[ROOM_W-1], xoff_room} +
-            {{(ROOM_W + 1 - CREDIT_W) {1'b0}}, credit_level};
-        wire [ROOM_SH_W:0] shared_sum = {shared_room[ROOM_SH_W-1], shared_room} +
-            {{(ROOM_SH_W + 1 - CREDIT_SH_W) {1'b0}}, credit_pool_up} +
-            {{(ROOM_SH_W + 1 - CREDIT_SH_W) {1'b0}}, credit_pg_dn};
+        wire min_short;
+        wire free_short;
+        wire hdrm_short;
+        wire ghdrm_short;
+        wire total_short;
+        wire xoff_short;
+        wire shared_short;
+
+        slb_adm_sign #(
+          .NUM_TERMS(3),
+          .WIDTH(CMP_W)
+        ) u_min (
+          .terms({min_credit_carry, min_credit_sum, widen(min_room)}),
+          .negative(min_short)
+        );
+
+        slb_adm_sign #(
+          .NUM_TERMS(3),
+          .WIDTH(CMP_W)
+        ) u_free (
+          .terms({free_credit_carry, free_credit_sum, widen(free_room)}),
+          .negative(free_short)
+        );
+
+        slb_adm_sign #(
+          .NUM_TERMS(3),
+          .WIDTH(CMP_W)
+        ) u_hdrm (
+          .terms({hdrm_credit_carry, hdrm_credit_sum, widen(hdrm_room)}),
+          .negative(hdrm_short)
+        );
+
+        slb_adm_sign #(
+          .NUM_TERMS(3),
+          .WIDTH(CMP_W)
+        ) u_ghdrm (
+          .terms({credit_ghdrm_carry, credit_ghdrm_sum, widen(ghdrm_room)}),
+          .negative(ghdrm_short)
+        );
+
+        slb_adm_sign #(
+          .NUM_TERMS(3),
+          .WIDTH(CMP_W)
+        ) u_total (
+          .terms({credit_total_carry, credit_total_sum, widen(total_room)}),
+          .negative(total_short)
+        );
+
+        slb_adm_sign #(
+          .NUM_TERMS(3),
+          .WIDTH(CMP_W)
+        ) u_xoff (
+          .terms({level_credit_carry, level_credit_sum, widen(xoff_room)}),
+          .negative(xoff_short)
+        );
+
+        slb_adm_sign #(
+          .NUM_TERMS(3),
+          .WIDTH(CMP_SH_W)
+        ) u_shared (
+          .terms({shared_credit_carry, shared_credit_sum,
+                  shared_room[CAND_SH_W-1], shared_room}),
+          .negative(shared_short)
+        );
 
         // every candidate of a room out of range passes when the room is positive
-        wire free_pass = in_range[ROOM_FREE] ? ~free_sum[ROOM_W] : above[ROOM_FREE];
-        wire shared_pass = in_range[ROOM_SHARED] ? ~shared_sum[ROOM_SH_W] : above[ROOM_SHARED];
-        assign prev_min[earlier] = in_range[ROOM_MIN] ? ~min_sum[ROOM_W] : above[ROOM_MIN];
+        wire free_pass = in_range[ROOM_FREE] ? ~free_short : above[ROOM_FREE];
+        wire shared_pass = in_range[ROOM_SHARED] ? ~shared_short : above[ROOM_SHARED];
+        assign prev_min[earlier] = in_range[ROOM_MIN] ? ~min_short : above[ROOM_MIN];
         assign prev_shared[earlier] = shared_pass & free_pass;
-        assign prev_hdrm[earlier] = in_range[ROOM_HDRM] ? ~hdrm_sum[ROOM_W] : above[ROOM_HDRM];
-        assign prev_ghdrm[earlier] =
-            in_range[ROOM_GHDRM] ? ~ghdrm_sum[ROOM_W] : above[ROOM_GHDRM];
-        assign prev_total[earlier] =
-            in_range[ROOM_TOTAL] ? ~total_sum[ROOM_W] : above[ROOM_TOTAL];
-        assign prev_xoff[earlier] = in_range[ROOM_XOFF] ? ~xoff_sum[ROOM_W] : above[ROOM_XOFF];
+        assign prev_hdrm[earlier] = in_range[ROOM_HDRM] ? ~hdrm_short : above[ROOM_HDRM];
+        assign prev_ghdrm[earlier] = in_range[ROOM_GHDRM] ? ~ghdrm_short : above[ROOM_GHDRM];
+        assign prev_total[earlier] = in_range[ROOM_TOTAL] ? ~total_short : above[ROOM_TOTAL];
+        assign prev_xoff[earlier] = in_range[ROOM_XOFF] ? ~xoff_short : above[ROOM_XOFF];
       end
 
       // Decide the lane once for every outcome of the earlier lanes, with the
@@ -415,7 +550,7 @@ module slb_adm_resolve (
         end
       end
 
-      wire total_ok = |(guess_hit & guess_total);
+      assign total_pass[k] = |(guess_hit & guess_total);
       wire xoff_ok = |(guess_hit & guess_xoff);
       assign take_min[k] = |(guess_hit & guess_min);
       assign take_shared[k] = |(guess_hit & guess_shared);
@@ -430,11 +565,6 @@ module slb_adm_resolve (
       assign adm_outcome_a3[k*NUM_OUTCOMES+OUTCOME_GHDRM] = take_ghdrm[k];
       assign xoff[k] = lane_lossless & (take_hdrm[k] | take_ghdrm[k] |
           (take_shared[k] & ~xoff_ok));
-      assign reason[k*REASON_W+:REASON_W] = !len_ok[k] ? REASON_BAD_LEN :
-          !port_en[k] ? REASON_PORT_OFF :
-          !total_ok ? REASON_BUF_FULL :
-          adm_admit_a3[k] ? REASON_NONE :
-          lane_lossless ? REASON_LOSSLESS : REASON_LOSSY;
     end
   endgenerate
 

@@ -1,7 +1,7 @@
 module slb_adm_room (
   cells,
-  shift_up,
-  shift_dn,
+  scale_up,
+  scale_dn,
   min_limit,
   hdrm_limit,
   xoff_thr,
@@ -16,7 +16,7 @@ module slb_adm_room (
   delta_min,
   delta_hdrm,
   delta_level,
-  delta_shared,
+  delta_shared_dn,
   ghdrm_free_base,
   total_free_base,
   adm_pg_hit,
@@ -28,6 +28,8 @@ module slb_adm_room (
   cm_take_hdrm,
   cm_take_ghdrm,
   cm_cells,
+  cm_term_pool,
+  cm_term_pg,
   cm_admit_cells,
   cm_ghdrm_cells,
   rel_cm_min,
@@ -80,10 +82,14 @@ module slb_adm_room (
   localparam VEC_W = NUM_LANES * CELL_W;
   localparam MAX_DN = (1 << SHIFT_DN_W) - 1;
   localparam MAX_UP = (1 << SHIFT_UP_W) - 1;
+  localparam SCALE_UP_W = 1 << SHIFT_UP_W;
+  localparam CAND_W = ROOM_W + 1;
+  localparam CAND_SH_W = ROOM_SH_W + 1;
+  localparam SCALE_DN_W = 1 << SHIFT_DN_W;
 
   input wire [CELL_W-1:0] cells;
-  input wire [SHIFT_UP_W-1:0] shift_up;
-  input wire [SHIFT_DN_W-1:0] shift_dn;
+  input wire [SCALE_UP_W-1:0] scale_up;
+  input wire [SCALE_DN_W-1:0] scale_dn;
   input wire [CNT_W-1:0] min_limit;
   input wire [CNT_W-1:0] hdrm_limit;
   input wire [CNT_W-1:0] xoff_thr;
@@ -98,7 +104,7 @@ module slb_adm_room (
   input wire [DELTA_W-1:0] delta_min;
   input wire [DELTA_W-1:0] delta_hdrm;
   input wire [DELTA_W-1:0] delta_level;
-  input wire [DELTA_W-1:0] delta_shared;
+  input wire [DELTA_W+MAX_DN-1:0] delta_shared_dn;
   input wire [BASE_W-1:0] ghdrm_free_base;
   input wire [BASE_W-1:0] total_free_base;
   input wire [NUM_LANES-1:0] adm_pg_hit;
@@ -110,6 +116,8 @@ module slb_adm_room (
   input wire [NUM_LANES-1:0] cm_take_hdrm;
   input wire [NUM_LANES-1:0] cm_take_ghdrm;
   input wire [VEC_W-1:0] cm_cells;
+  input wire [NUM_LANES*TERM_SH_W-1:0] cm_term_pool;
+  input wire [NUM_LANES*TERM_SH_W-1:0] cm_term_pg;
   input wire [VEC_W-1:0] cm_admit_cells;
   input wire [VEC_W-1:0] cm_ghdrm_cells;
   input wire [VEC_W-1:0] rel_cm_min;
@@ -121,13 +129,13 @@ module slb_adm_room (
   input wire [NUM_TERMS*TERM_SH_W-1:0] term_shared_pool;
   input wire [NUM_TERMS*TERM_SH_W-1:0] term_shared_pg;
   input wire [NUM_TERMS*CELL_W-1:0] term_cells;
-  output wire [NUM_CANDS*ROOM_W-1:0] cand_min;
-  output wire [NUM_CANDS*ROOM_SH_W-1:0] cand_shared;
-  output wire [NUM_CANDS*ROOM_W-1:0] cand_free;
-  output wire [NUM_CANDS*ROOM_W-1:0] cand_hdrm;
-  output wire [NUM_CANDS*ROOM_W-1:0] cand_ghdrm;
-  output wire [NUM_CANDS*ROOM_W-1:0] cand_total;
-  output wire [NUM_CANDS*ROOM_W-1:0] cand_xoff;
+  output wire [NUM_CANDS*CAND_W-1:0] cand_min;
+  output wire [NUM_CANDS*CAND_SH_W-1:0] cand_shared;
+  output wire [NUM_CANDS*CAND_W-1:0] cand_free;
+  output wire [NUM_CANDS*CAND_W-1:0] cand_hdrm;
+  output wire [NUM_CANDS*CAND_W-1:0] cand_ghdrm;
+  output wire [NUM_CANDS*CAND_W-1:0] cand_total;
+  output wire [NUM_CANDS*CAND_W-1:0] cand_xoff;
   output wire min_fits;
   output wire min_high;
   output wire shared_fits;
@@ -144,54 +152,119 @@ module slb_adm_room (
   output wire xoff_high;
 
   localparam [WIDE_W-1:0] WIDE_ONE = 1;
-  localparam [SHIFT_DN_W-1:0] NO_SHIFT = {SHIFT_DN_W{1'b0}};
+
+  // what the earlier lanes of a candidate take off its room, five lengths
+  // of 63 cells, or five shared terms of up to 8,127
+  localparam TAKE_W = CELL_W + 3;
+  localparam TAKE_SH_W = TERM_SH_W + 3;
 
   function [WIDE_W-1:0] from_cnt;
     input [CNT_W-1:0] value;
-    input [SHIFT_DN_W-1:0] shift;
     begin
-      from_cnt = {{(WIDE_W - CNT_W) {1'b0}}, value} << shift;
+      from_cnt = {{(WIDE_W - CNT_W) {1'b0}}, value};
     end
   endfunction
 
   function [WIDE_W-1:0] from_base;
     input [BASE_W-1:0] value;
-    input [SHIFT_DN_W-1:0] shift;
     begin
-      from_base = {{(WIDE_W - BASE_W) {value[BASE_W-1]}}, value} << shift;
+      from_base = {{(WIDE_W - BASE_W) {value[BASE_W-1]}}, value};
     end
   endfunction
 
   function [WIDE_W-1:0] from_delta;
     input [DELTA_W-1:0] value;
-    input [SHIFT_DN_W-1:0] shift;
     begin
-      from_delta = {{(WIDE_W - DELTA_W) {value[DELTA_W-1]}}, value} << shift;
+      from_delta = {{(WIDE_W - DELTA_W) {value[DELTA_W-1]}}, value};
     end
   endfunction
 
-  // sum of the lane fields of a vector, each shifted left
   function [WIDE_W-1:0] lane_sum;
     input [VEC_W-1:0] value;
-    input [SHIFT_DN_W-1:0] shift;
     integer lane;
     begin
       lane_sum = {WIDE_W{1'b0}};
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        lane_sum = lane_sum + ({{(WIDE_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]} << shift);
+        lane_sum = lane_sum + {{(WIDE_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]};
       end
     end
   endfunction
 
-  wire [SHIFT_DN_W-1:0] adm_shift_up_a2 = {{(SHIFT_DN_W - SHIFT_UP_W) {1'b0}}, shift_up};
+  function [WIDE_W-1:0] from_term;
+    input [TERM_SH_W-1:0] value;
+    begin
+      from_term = {{(WIDE_W - TERM_SH_W) {1'b0}}, value};
+    end
+  endfunction
+
+  function [WIDE_W-1:0] term_sum;
+    input [NUM_LANES*TERM_SH_W-1:0] value;
+    integer lane;
+    begin
+      term_sum = {WIDE_W{1'b0}};
+      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+        term_sum = term_sum + from_term(value[lane*TERM_SH_W+:TERM_SH_W]);
+      end
+    end
+  endfunction
+
+  // a release part scaled by a one-hot shift
+  function [WIDE_W-1:0] scaled;
+    input [CELL_W-1:0] value;
+    input [SCALE_DN_W-1:0] scale;
+    integer shift;
+    begin
+      scaled = {WIDE_W{1'b0}};
+      for (shift = 0; shift < SCALE_DN_W; shift = shift + 1) begin
+        scaled = scaled | ({WIDE_W{scale[shift]}} &
+            ({{(WIDE_W - CELL_W) {1'b0}}, value} << shift));
+      end
+    end
+  endfunction
+
+  function [WIDE_W-1:0] scaled_sum;
+    input [VEC_W-1:0] value;
+    input [SCALE_DN_W-1:0] scale;
+    integer lane;
+    begin
+      scaled_sum = {WIDE_W{1'b0}};
+      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+        scaled_sum = scaled_sum + scaled(value[lane*CELL_W+:CELL_W], scale);
+      end
+    end
+  endfunction
+
+  // a + b, with the carries formed by a parallel prefix
+  function [WIDE_W-1:0] fast_sum;
+    input [WIDE_W-1:0] a;
+    input [WIDE_W-1:0] b;
+    reg [WIDE_W-1:0] carry_out;
+    reg [WIDE_W-1:0] passes;
+    integer span;
+    integer index;
+    begin
+      carry_out = a & b;
+      passes = a | b;
+      for (span = 1; span < WIDE_W; span = span * 2) begin
+        for (index = WIDE_W - 1; index >= span; index = index - 1) begin
+          carry_out[index] = carry_out[index] | (passes[index] & carry_out[index-span]);
+          passes[index] = passes[index] & passes[index-span];
+        end
+      end
+      fast_sum = a ^ b ^ {carry_out[WIDE_W-2:0], 1'b0};
+    end
+  endfunction
+
+  wire [SCALE_DN_W-1:0] scale_up_wide = {{(SCALE_DN_W - SCALE_UP_W) {1'b0}}, scale_up};
   wire [WIDE_W-1:0] adm_cells_a2 = {{(WIDE_W - CELL_W) {1'b0}}, cells};
 
-  // group t-2 on the commit buses, matched in A1
+  // group t-2 on the commit buses, matched in A1, and release group t-2
   wire [VEC_W-1:0] adm_add_min_a2;
-  wire [VEC_W-1:0] adm_add_shared_a2;
   wire [VEC_W-1:0] adm_add_hdrm_a2;
   wire [VEC_W-1:0] adm_add_level_a2;
   wire [VEC_W-1:0] adm_add_pool_a2;
+  wire [NUM_LANES*TERM_SH_W-1:0] adm_add_pool_up_a2;
+  wire [NUM_LANES*TERM_SH_W-1:0] adm_add_pg_dn_a2;
   wire [VEC_W-1:0] adm_sub_min_a2;
   wire [VEC_W-1:0] adm_sub_shared_a2;
   wire [VEC_W-1:0] adm_sub_hdrm_a2;
@@ -206,13 +279,15 @@ module slb_adm_room (
       wire rel_hit = rel_pg_hit[lane];
 
       assign adm_add_min_a2[lane*CELL_W+:CELL_W] = {CELL_W{pg_hit & cm_take_min[lane]}} & cm_n;
-      assign adm_add_shared_a2[lane*CELL_W+:CELL_W] =
-          {CELL_W{pg_hit & cm_take_shared[lane]}} & cm_n;
       assign adm_add_hdrm_a2[lane*CELL_W+:CELL_W] = {CELL_W{pg_hit & cm_take_hdrm[lane]}} & cm_n;
       assign adm_add_level_a2[lane*CELL_W+:CELL_W] = {CELL_W{pg_hit &
           (cm_take_shared[lane] | cm_take_hdrm[lane] | cm_take_ghdrm[lane])}} & cm_n;
       assign adm_add_pool_a2[lane*CELL_W+:CELL_W] =
           {CELL_W{adm_pool_hit[lane] & cm_take_shared[lane]}} & cm_n;
+      assign adm_add_pool_up_a2[lane*TERM_SH_W+:TERM_SH_W] =
+          {TERM_SH_W{cm_take_shared[lane]}} & cm_term_pool[lane*TERM_SH_W+:TERM_SH_W];
+      assign adm_add_pg_dn_a2[lane*TERM_SH_W+:TERM_SH_W] =
+          {TERM_SH_W{cm_take_shared[lane]}} & cm_term_pg[lane*TERM_SH_W+:TERM_SH_W];
       assign adm_sub_min_a2[lane*CELL_W+:CELL_W] = {CELL_W{rel_hit}} & rel_cm_min[lane*CELL_W+:CELL_W];
       assign adm_sub_shared_a2[lane*CELL_W+:CELL_W] =
           {CELL_W{rel_hit}} & rel_cm_shared[lane*CELL_W+:CELL_W];
@@ -226,52 +301,144 @@ module slb_adm_room (
   endgenerate
 
   // each room is one sum of the reads, the length and both forwarded groups
-  wire [WIDE_W-1:0] adm_room_min_a2 = from_cnt(min_limit, NO_SHIFT) -
-      from_cnt(pg_min, NO_SHIFT) - adm_cells_a2 - from_delta(delta_min, NO_SHIFT) -
-      lane_sum(adm_add_min_a2, NO_SHIFT) + lane_sum(adm_sub_min_a2, NO_SHIFT);
-  wire [WIDE_W-1:0] adm_room_hdrm_a2 = from_cnt(hdrm_limit, NO_SHIFT) -
-      from_cnt(pg_hdrm, NO_SHIFT) - adm_cells_a2 - from_delta(delta_hdrm, NO_SHIFT) -
-      lane_sum(adm_add_hdrm_a2, NO_SHIFT) + lane_sum(adm_sub_hdrm_a2, NO_SHIFT);
-  wire [WIDE_W-1:0] adm_room_xoff_a2 = from_cnt(xoff_thr, NO_SHIFT) - WIDE_ONE -
-      from_cnt(pg_shared, NO_SHIFT) - from_cnt(pg_hdrm, NO_SHIFT) -
-      from_cnt(pg_ghdrm, NO_SHIFT) - adm_cells_a2 - from_delta(delta_level, NO_SHIFT) -
-      lane_sum(adm_add_level_a2, NO_SHIFT) + lane_sum(adm_sub_shared_a2, NO_SHIFT) +
-      lane_sum(adm_sub_hdrm_a2, NO_SHIFT) + lane_sum(adm_sub_ghdrm_a2, NO_SHIFT);
+  wire [WIDE_W-1:0] adm_room_min_a2 = from_cnt(min_limit) - from_cnt(pg_min) - adm_cells_a2 -
+      from_delta(delta_min) - lane_sum(adm_add_min_a2) + lane_sum(adm_sub_min_a2);
+  wire [WIDE_W-1:0] adm_room_hdrm_a2 = from_cnt(hdrm_limit) - from_cnt(pg_hdrm) -
+      adm_cells_a2 - from_delta(delta_hdrm) - lane_sum(adm_add_hdrm_a2) +
+      lane_sum(adm_sub_hdrm_a2);
+  wire [WIDE_W-1:0] adm_room_xoff_a2 = from_cnt(xoff_thr) - WIDE_ONE - from_cnt(pg_shared) -
+      from_cnt(pg_hdrm) - from_cnt(pg_ghdrm) - adm_cells_a2 - from_delta(delta_level) -
+      lane_sum(adm_add_level_a2) + lane_sum(adm_sub_shared_a2) + lane_sum(adm_sub_hdrm_a2) +
+      lane_sum(adm_sub_ghdrm_a2);
 
   // the releases of group t-2 reach these two rooms as A3 credits
-  wire [WIDE_W-1:0] adm_room_ghdrm_a2 = from_base(ghdrm_free_base, NO_SHIFT) - adm_cells_a2 -
-      lane_sum(cm_ghdrm_cells, NO_SHIFT);
-  wire [WIDE_W-1:0] adm_room_total_a2 = from_base(total_free_base, NO_SHIFT) - adm_cells_a2 -
-      lane_sum(cm_admit_cells, NO_SHIFT);
+  wire [WIDE_W-1:0] adm_room_ghdrm_a2 = from_base(ghdrm_free_base) - adm_cells_a2 -
+      lane_sum(cm_ghdrm_cells);
+  wire [WIDE_W-1:0] adm_room_total_a2 = from_base(total_free_base) - adm_cells_a2 -
+      lane_sum(cm_admit_cells);
 
-  wire [WIDE_W-1:0] adm_room_free_a2 = from_base(free, NO_SHIFT) - adm_cells_a2 -
-      lane_sum(adm_add_pool_a2, NO_SHIFT) + lane_sum(adm_sub_pool_a2, NO_SHIFT);
+  wire [WIDE_W-1:0] adm_room_free_a2 = from_base(free) - adm_cells_a2 -
+      lane_sum(adm_add_pool_a2) + lane_sum(adm_sub_pool_a2);
 
   // One of the two shifts is always zero, so (F << up) - ((S + n) << dn) is
-  // the shared room for every alpha. A1 shifts the reads, A2 the changes.
+  // the shared room for every alpha. A1 shifts the reads, the length, the
+  // changes of group t-3 and the lengths of group t-2, and only the release
+  // parts are scaled here, by one-hot shifts.
   wire [WIDE_W-1:0] adm_free_up_a2 = {{(WIDE_W - BASE_W - MAX_UP) {free_up[BASE_W+MAX_UP-1]}},
       free_up};
   wire [WIDE_W-1:0] adm_shared_dn_a2 = {{(WIDE_W - CNT_W - MAX_DN) {1'b0}}, shared_dn};
   wire [WIDE_W-1:0] adm_cells_dn_a2 = {{(WIDE_W - TERM_SH_W) {1'b0}}, cells_dn};
-  wire [WIDE_W-1:0] adm_room_shared_a2 = adm_free_up_a2 -
-      lane_sum(adm_add_pool_a2, adm_shift_up_a2) + lane_sum(adm_sub_pool_a2, adm_shift_up_a2) -
-      adm_shared_dn_a2 - adm_cells_dn_a2 - from_delta(delta_shared, shift_dn) -
-      lane_sum(adm_add_shared_a2, shift_dn) + lane_sum(adm_sub_shared_a2, shift_dn);
+  wire [WIDE_W-1:0] adm_delta_dn_a2 = {{(WIDE_W - DELTA_W - MAX_DN)
+      {delta_shared_dn[DELTA_W+MAX_DN-1]}}, delta_shared_dn};
+
+  // The shared room is the widest sum, so it is added up in carry-save form
+  // with a prefix adder at the end, which the range bits wait for. The
+  // release parts arrive last and go in last.
+  localparam NUM_SHARED_TERMS = 4 + 4 * NUM_LANES + 1;
+  localparam [WIDE_W-1:0] SHARED_ONES = 3 + 2 * NUM_LANES;
+  wire [NUM_SHARED_TERMS*WIDE_W-1:0] adm_shared_terms_a2;
+  wire [WIDE_W-1:0] adm_shared_sum_a2;
+  wire [WIDE_W-1:0] adm_shared_carry_a2;
+
+  assign adm_shared_terms_a2[5*WIDE_W-1:0] = {SHARED_ONES, ~adm_delta_dn_a2, ~adm_cells_dn_a2,
+      ~adm_shared_dn_a2, adm_free_up_a2};
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_shared
+      localparam ADDS = 5 + 2 * lane;
+      localparam PARTS = 5 + 2 * NUM_LANES + 2 * lane;
+      assign adm_shared_terms_a2[ADDS*WIDE_W+:2*WIDE_W] = {
+        ~from_term(adm_add_pg_dn_a2[lane*TERM_SH_W+:TERM_SH_W]),
+        ~from_term(adm_add_pool_up_a2[lane*TERM_SH_W+:TERM_SH_W])
+      };
+      assign adm_shared_terms_a2[PARTS*WIDE_W+:2*WIDE_W] = {
+        scaled(adm_sub_shared_a2[lane*CELL_W+:CELL_W], scale_dn),
+        scaled(adm_sub_pool_a2[lane*CELL_W+:CELL_W], scale_up_wide)
+      };
+    end
+  endgenerate
+
+  slb_adm_csa #(
+    .NUM_TERMS(NUM_SHARED_TERMS),
+    .WIDTH(WIDE_W)
+  ) u_shared_sum (
+    .terms(adm_shared_terms_a2),
+    .sum(adm_shared_sum_a2),
+    .carry(adm_shared_carry_a2)
+  );
+
+  wire [WIDE_W-1:0] adm_room_shared_a2 = fast_sum(adm_shared_sum_a2, adm_shared_carry_a2);
+
+  // The candidates take the low bits of the same room from a plain sum,
+  // which synthesis orders by arrival and which is faster for them than the
+  // fixed tree above. The range bits take the prefix sum.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WIDE_W-1:0] adm_room_shared_low_a2 = adm_free_up_a2 - term_sum(adm_add_pool_up_a2) +
+      scaled_sum(adm_sub_pool_a2, scale_up_wide) - adm_shared_dn_a2 - adm_cells_dn_a2 -
+      adm_delta_dn_a2 - term_sum(adm_add_pg_dn_a2) + scaled_sum(adm_sub_shared_a2, scale_dn);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A1 forms what each earlier lane takes off each room if it lands in that
-  // room's bucket: its length on the same pg or pool, shifted for shared
-  wire [NUM_TERMS*CELL_W-1:0] adm_term_none_a2 = {(NUM_TERMS * CELL_W) {1'b0}};
+  // room's bucket: its length on the same pg or pool, shifted for shared.
+  // The sum for every subset of the earlier lanes is formed here, beside the
+  // room, and rooms with the same terms share it.
+  wire [NUM_CANDS*TAKE_W-1:0] adm_take_pg_a2;
+  wire [NUM_CANDS*TAKE_W-1:0] adm_take_pool_a2;
+  wire [NUM_CANDS*TAKE_W-1:0] adm_take_cells_a2;
+  wire [NUM_CANDS*TAKE_SH_W-1:0] adm_take_shared_a2;
+
+  // sum of the terms picked by the set bits of a candidate index
+  function [TAKE_W-1:0] take_sum;
+    input [NUM_TERMS*CELL_W-1:0] terms;
+    input integer index;
+    integer term;
+    begin
+      take_sum = {TAKE_W{1'b0}};
+      for (term = 0; term < NUM_TERMS; term = term + 1) begin
+        if (((index >> term) & 1) == 1) begin
+          take_sum = take_sum + {{(TAKE_W - CELL_W) {1'b0}}, terms[term*CELL_W+:CELL_W]};
+        end
+      end
+    end
+  endfunction
+
+  function [TAKE_SH_W-1:0] take_shared_sum;
+    input [NUM_TERMS*TERM_SH_W-1:0] terms;
+    input [NUM_TERMS*TERM_SH_W-1:0] more_terms;
+    input integer index;
+    integer term;
+    begin
+      take_shared_sum = {TAKE_SH_W{1'b0}};
+      for (term = 0; term < NUM_TERMS; term = term + 1) begin
+        if (((index >> term) & 1) == 1) begin
+          take_shared_sum = take_shared_sum +
+              {{(TAKE_SH_W - TERM_SH_W) {1'b0}}, terms[term*TERM_SH_W+:TERM_SH_W]} +
+              {{(TAKE_SH_W - TERM_SH_W) {1'b0}}, more_terms[term*TERM_SH_W+:TERM_SH_W]};
+        end
+      end
+    end
+  endfunction
+
+  genvar cand;
+  generate
+    for (cand = 0; cand < NUM_CANDS; cand = cand + 1) begin : g_take
+      assign adm_take_pg_a2[cand*TAKE_W+:TAKE_W] = take_sum(term_pg, cand);
+      assign adm_take_pool_a2[cand*TAKE_W+:TAKE_W] = take_sum(term_pool, cand);
+      assign adm_take_cells_a2[cand*TAKE_W+:TAKE_W] = take_sum(term_cells, cand);
+      assign adm_take_shared_a2[cand*TAKE_SH_W+:TAKE_SH_W] =
+          take_shared_sum(term_shared_pool, term_shared_pg, cand);
+    end
+  endgenerate
 
   // candidate rooms, one for every outcome of the earlier lanes
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TERM_W(CELL_W),
+    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_min (
     .room(adm_room_min_a2),
-    .terms(term_pg),
-    .more_terms(adm_term_none_a2),
+    .room_low(adm_room_min_a2[CAND_W-1:0]),
+    .takes(adm_take_pg_a2),
     .cands(cand_min),
     .room_fits(min_fits),
     .room_high(min_high)
@@ -280,12 +447,12 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TERM_W(TERM_SH_W),
+    .TAKE_W(TAKE_SH_W),
     .ROOM_W(ROOM_SH_W)
   ) u_cand_shared (
     .room(adm_room_shared_a2),
-    .terms(term_shared_pool),
-    .more_terms(term_shared_pg),
+    .room_low(adm_room_shared_low_a2[CAND_SH_W-1:0]),
+    .takes(adm_take_shared_a2),
     .cands(cand_shared),
     .room_fits(shared_fits),
     .room_high(shared_high)
@@ -294,12 +461,12 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TERM_W(CELL_W),
+    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_free (
     .room(adm_room_free_a2),
-    .terms(term_pool),
-    .more_terms(adm_term_none_a2),
+    .room_low(adm_room_free_a2[CAND_W-1:0]),
+    .takes(adm_take_pool_a2),
     .cands(cand_free),
     .room_fits(free_fits),
     .room_high(free_high)
@@ -308,12 +475,12 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TERM_W(CELL_W),
+    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_hdrm (
     .room(adm_room_hdrm_a2),
-    .terms(term_pg),
-    .more_terms(adm_term_none_a2),
+    .room_low(adm_room_hdrm_a2[CAND_W-1:0]),
+    .takes(adm_take_pg_a2),
     .cands(cand_hdrm),
     .room_fits(hdrm_fits),
     .room_high(hdrm_high)
@@ -322,12 +489,12 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TERM_W(CELL_W),
+    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_ghdrm (
     .room(adm_room_ghdrm_a2),
-    .terms(term_cells),
-    .more_terms(adm_term_none_a2),
+    .room_low(adm_room_ghdrm_a2[CAND_W-1:0]),
+    .takes(adm_take_cells_a2),
     .cands(cand_ghdrm),
     .room_fits(ghdrm_fits),
     .room_high(ghdrm_high)
@@ -336,12 +503,12 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TERM_W(CELL_W),
+    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_total (
     .room(adm_room_total_a2),
-    .terms(term_cells),
-    .more_terms(adm_term_none_a2),
+    .room_low(adm_room_total_a2[CAND_W-1:0]),
+    .takes(adm_take_cells_a2),
     .cands(cand_total),
     .room_fits(total_fits),
     .room_high(total_high)
@@ -350,12 +517,12 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TERM_W(CELL_W),
+    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_xoff (
     .room(adm_room_xoff_a2),
-    .terms(term_pg),
-    .more_terms(adm_term_none_a2),
+    .room_low(adm_room_xoff_a2[CAND_W-1:0]),
+    .takes(adm_take_pg_a2),
     .cands(cand_xoff),
     .room_fits(xoff_fits),
     .room_high(xoff_high)

@@ -9,6 +9,8 @@ rtl/slb_adm_room.v
 rtl/slb_adm_cand.v
 rtl/slb_adm_read.v
 rtl/slb_adm_resolve.v
+rtl/slb_adm_csa.v
+rtl/slb_adm_sign.v
 rtl/slb_rel.v
 rtl/slb_cnt.v
 rtl/slb_qtick.v
