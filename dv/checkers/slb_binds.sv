@@ -1,0 +1,81 @@
+bind slb_top slb_cnt_checker #(
+  .NUM_PORTS(NUM_PORTS),
+  .NUM_PRIOS(NUM_PRIOS)
+) u_cnt_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .rst_sync_n(rst_sync_n),
+  .adm_cm_valid(adm_cm_valid),
+  .adm_cm_pg(adm_cm_pg),
+  .adm_cm_pool(adm_cm_pool),
+  .adm_cm_queue(adm_cm_queue),
+  .adm_cm_bucket(adm_cm_bucket),
+  .adm_cm_cells(adm_cm_cells),
+  .rel_cm_valid(rel_cm_valid),
+  .rel_cm_pg(rel_cm_pg),
+  .rel_cm_pool(rel_cm_pool),
+  .rel_cm_queue(rel_cm_queue),
+  .rel_cm_min(rel_cm_min),
+  .rel_cm_shared(rel_cm_shared),
+  .rel_cm_hdrm(rel_cm_hdrm),
+  .rel_cm_ghdrm(rel_cm_ghdrm),
+  .rel_cm_qcells(rel_cm_qcells),
+  .cnt_pg_min(cnt_pg_min),
+  .cnt_pg_shared(cnt_pg_shared),
+  .cnt_pg_hdrm(cnt_pg_hdrm),
+  .cnt_pg_ghdrm(cnt_pg_ghdrm),
+  .cnt_pg_level(cnt_pg_level),
+  .cnt_q_depth(cnt_q_depth),
+  .cnt_pool_used(cnt_pool_used),
+  .cnt_ghdrm_used(cnt_ghdrm_used),
+  .cnt_total(cnt_total)
+);
+
+bind slb_top slb_pfctx_checker #(
+  .NUM_PORTS(NUM_PORTS),
+  .NUM_PRIOS(NUM_PRIOS)
+) u_pfctx_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .rst_sync_n(rst_sync_n),
+  .ready(ready),
+  .adm_cm_valid(adm_cm_valid),
+  .adm_cm_pg(adm_cm_pg),
+  .adm_cm_bucket(adm_cm_bucket),
+  .adm_cm_xoff(adm_cm_xoff),
+  .cnt_pg_shared(cnt_pg_shared),
+  .cnt_pg_hdrm(cnt_pg_hdrm),
+  .cnt_pg_ghdrm(cnt_pg_ghdrm),
+  .cfg_xoff_thr(cfg_xoff_thr),
+  .cfg_xon_thr(cfg_xon_thr),
+  .cfg_lossless(cfg_lossless),
+  .cfg_port_mode(cfg_port_mode),
+  .cfg_port_en(cfg_port_en),
+  .cfg_pause_time(cfg_pause_time),
+  .cfg_min_gap(cfg_min_gap),
+  .pg_xoff(pfctx_pg_xoff),
+  .pg_owed(pfctx_pg_owed),
+  .pfc_req_valid(pfc_req_valid),
+  .pfc_req_ready(pfc_req_ready),
+  .pfc_req_cev(pfc_req_cev),
+  .pfc_req_time(pfc_req_time)
+);
+
+bind slb_top slb_port_checker #(
+  .NUM_PORTS(NUM_PORTS),
+  .NUM_PRIOS(NUM_PRIOS)
+) u_port_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .ready(ready),
+  .adm_req_valid(adm_req_valid),
+  .adm_rsp_valid(adm_rsp_valid),
+  .rel_req_valid(rel_req_valid),
+  .rel_rsp_valid(rel_rsp_valid),
+  .psel(psel),
+  .penable(penable),
+  .pwrite(pwrite),
+  .pready(pready),
+  .prdata(prdata),
+  .pslverr(pslverr)
+);
