@@ -37,6 +37,8 @@ it are taken.
 While ``ready`` is low the block takes no admission, release or credit-return
 lane, holds ``rx_tready`` low, drives every ``pfc_req_valid`` low, gives no
 response on any lane, and holds ``pready`` low, so an APB transfer waits.
+A transfer in progress when ``rst_n`` is asserted is abandoned and changes
+nothing, and the master starts it again after ``ready`` rises.
 Reset clears every counter, watermark, PG state, timer and pending request,
 and sets every register to its reset value.
 Requests in flight when reset is asserted get no response.
@@ -137,7 +139,7 @@ Every lane is independent, and all three lanes may be valid in every clock.
    * - ``rel_rsp_ce``
      - out
      - 3
-     - mark the packet CE (held low until ECN marking is built)
+     - mark the packet CE
    * - ``rel_rsp_uflow``
      - out
      - 3
@@ -359,6 +361,10 @@ part as far as its count in the view allows:
 
 The release subtracts min(n, Q) from its egress queue depth Q, and the cells
 drained from the PG from the buffer total.
+A release that names another queue than its packet's is clamped and flagged
+by the same rule.
+Nothing protects a queue depth that releases naming other queues let grow
+past 65,535, and it wraps.
 When the PG yields less than n cells, or the queue holds less than n, the
 counters clamp at zero and the response has ``rel_rsp_uflow`` set.
 A release with a length of 0 or above 63 changes nothing and also has
@@ -366,7 +372,6 @@ A release with a length of 0 or above 63 changes nothing and also has
 Either case latches the release-underflow interrupt cause.
 Releases are processed on every port, enabled or not, and whether or not they
 are discards.
-``rel_rsp_ce`` is low until ECN marking is built.
 
 Counters and watermarks
 -----------------------
@@ -427,6 +432,8 @@ the gap.
 
 A PG whose port is disabled keeps send-XOFF while it is XOFF, so its XOFF is
 sent as soon as the port is enabled again.
+An owed XON is kept while the port is disabled and is offered again once it
+is enabled.
 
 Each port keeps a gap counter and a refresh counter, both zero after reset.
 At a clock *c* with a frame taken, the gap counter loads the MinGap of clock
@@ -450,8 +457,8 @@ taken at *c*:
 * The request is *due* when the gap counter is zero at *c + 1* and either a
   PG is offered as XON, or a PG is offered as XOFF and the refresh counter is
   zero at *c + 1*.
-* ``pfc_req_valid`` is high when the port is enabled and the request is urgent
-  or due.
+* ``pfc_req_valid`` is high when the port is enabled at *c* and the request
+  is urgent or due, so a valid request always has a nonzero vector.
 * While valid, bit *i* of ``pfc_req_cev`` is set for every PG offered as XOFF
   or XON, its time is PauseTime for XOFF and zero for XON, and the other
   classes carry zero.
@@ -468,8 +475,8 @@ so a newer state merges into it.
 A newly XOFF PG, or a PG in XOFF on a port that becomes enabled, is never
 held by the gap.
 An admission presented at *t* that raises an event sets the PG's XOFF at
-*t + 4*, and the request carrying it is valid at *t + 5*, unless the PG has
-left XOFF again by then.
+*t + 4*, and the request carrying it is valid at *t + 5*, unless the PG is
+back in XON at *t + 5*.
 After a frame taken at *c*, a refresh or XON request can be valid again at
 *c + MinGap + 1* at the earliest.
 The latency budget is 6 clocks, from the admission presented at *t* to the
@@ -487,7 +494,8 @@ Port quantum tick
 
 Each port has a phase accumulator with 24 fraction bits.
 Every clock it adds the port's quanta per clock, chosen by the port mode
-(QPC_50G in 16 x 50G, QPC_100G in 8 x 100G, QPC_400G in 2 x 400G), keeps the
+(QPC_50G in 16 x 50G and in mode 3, QPC_100G in 8 x 100G, QPC_400G in
+2 x 400G), keeps the
 fraction, and yields the integer part, 0 to 3 quanta, to the port's timers.
 The accumulators are zero after reset and start adding in the first clock
 with ``ready`` high.
@@ -502,11 +510,14 @@ Registers
 The APB4 slave has 16 address bits and 32-bit registers.
 Every transfer has exactly one wait state: ``pready`` is low in the first
 access clock and high in the second, with ``prdata`` and ``pslverr``.
+``pready`` is low outside a transfer.
 A write takes effect at the end of the clock in which ``pready`` is high.
 A read returns the value of the first access clock.
 Fields narrower than 32 bits read zero in the unused bits, which ignore
 writes.
 ``pstrb`` selects the bytes written.
+In COMMIT and INT_STATUS, and in the index byte of WM_CLEAR, a byte that is
+not written counts as zero.
 
 A transfer ends with ``pslverr`` set and changes nothing when its address is
 not in the map, or when it writes a read-only register.
@@ -652,8 +663,10 @@ same clock.
 The shadow bank of port p and priority i is at
 ``0x1000 + p x 0x200 + i x 0x20 + offset``, read and write.
 The active bank is at ``0x3000 + p x 0x200 + i x 0x20 + offset``, read only.
-Offsets 0x14 to 0x1C of each priority, and the rest of each port's 0x200
-bytes, are reserved for the ECN parameters and are not mapped yet.
+The ECN parameters of the port's queues take offsets 0x100 to 0x17F of the
+same 0x200 bytes (see ECN marking).
+Offsets 0x14 to 0x1C of each priority and 0x180 to 0x1FF of each port are not
+mapped.
 
 .. list-table:: Counters and watermarks, read only
    :header-rows: 1
@@ -733,6 +746,8 @@ A release presented at clock *t* on lane *k* draws *r*, bits 15:0 of the
 lane's LFSR at *t*.
 It is marked CE when it is ECT, is not a discard, and either
 d >= Kmax or r is below the probability.
+The test d >= Kmax comes first, so with Kmax below Kmin every depth at or
+above Kmax is marked.
 A release with a bad length is not marked.
 The mark is ``rel_rsp_ce`` on the release response at *t + 6*.
 
