@@ -18,10 +18,18 @@ All state is in flops.
      - APB4 slave, global settings, interrupts, read muxes
    * - ``slb_csr_bank``
      - shadow and active threshold flops of one PG
+   * - ``slb_csr_ecn``
+     - shadow and active ECN parameter flops of every queue, and their read
+       multiplexer
    * - ``slb_adm``
      - three admission lanes, stages A1 to A4
    * - ``slb_rel``
      - three release lanes, stages R1 to R4 and the response delay
+   * - ``slb_ecn``
+     - per-lane draw LFSRs, ECN parameter reads and the CE mark of each
+       release
+   * - ``slb_ecn_csa``
+     - three-to-two carry-save tree of the ECN products
    * - ``slb_cnt``
      - counter file, PG service pools, watermarks
    * - ``slb_qtick``
@@ -92,6 +100,12 @@ Lane fields are packed by lane, as at the top-level ports.
        valid for a release with a good length
    * - ``rel_rv_*`` (valid, pg, pool)
      - the release group presented at c - 2, which R3 resolves in c
+   * - ``rel_pre_queue``
+     - the queue of each release lane presented at c, combinational from the
+       ports
+   * - ``rel_deq_*`` (valid, depth, ect, discard)
+     - the release group presented at c - 4 with its queue depth d; valid for
+       a release with a good length
    * - ``adm_pg_busy``
      - one bit per PG: an admission request for it was presented at
        c - 3 to c
@@ -117,6 +131,9 @@ slb_csr
 ``slb_csr`` is the APB4 slave and holds every register of the block.
 The per-PG threshold banks are in ``slb_csr_bank``, which contains one shadow
 and one active flop set per PG and nothing else.
+The per-queue ECN parameters are in ``slb_csr_ecn``, which holds the same two
+sets per queue, written through the same registered transfer and copied by
+the same COMMIT strobe.
 The ``cfg_*`` outputs are the active bank and global register flops
 themselves.
 
@@ -140,7 +157,7 @@ An APB transfer takes three clocks at the slave.
      - ``wm_clr_valid`` pulse of a WM_CLEAR write
 
 The completing clock works from the registered transfer alone, so the write
-enables of the roughly 18,000 bank flops start at flops rather than at the APB
+enables of the roughly 35,000 bank flops start at flops rather than at the APB
 inputs.
 A transfer starts only while ``ready`` is high, and ``pready`` is gated with
 ``ready``.
@@ -153,8 +170,8 @@ clearing clock stays latched.
 ``irq`` is the AND-OR of the INT_STATUS and INT_ENABLE flops, with no flop of
 its own.
 
-The read multiplexers for the shadow bank, the active bank and the counter
-file are each 128 words deep at the full size and are placed in the first
+The read multiplexers for the shadow bank, the active bank, the ECN banks and
+the counter file are each 128 words deep at the full size and are placed in the first
 access clock, behind the input delay of ``paddr``.
 
 slb_cnt
@@ -379,3 +396,267 @@ both clamp conditions from sign bits.
 By the pool rule under Admission in the interface specification, it cannot
 change before the commit while the release drains shared cells.
 A release with a bad length has ``cm_valid`` low and drains nothing.
+
+slb_adm
+-------
+
+``slb_adm`` decides three admissions every clock in four register stages.
+The counters and limits are added up at full width in A1 and A2, and A2 also
+forms one candidate room for every outcome of the admissions that it cannot
+see yet.
+A3 applies the release credits and decides the lanes by selecting among the
+candidates, so its feedback loop holds selects, narrow compares and gates,
+and no adder on a counter.
+The release credits of A3 stay in carry-save form, and the carry chains on
+the longest paths of A2 and A3 (the candidates, the range bits of the shared
+room and the compares) are parallel prefixes, because synthesis maps a plain
+two-operand add as a ripple chain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - clock
+     - work
+   * - A1
+     - *t*
+     - length and port checks; reads of the thresholds and of C(*t*) by the
+       PG index at the port; the two shifts of alpha, also decoded one-hot;
+       the change of M, S, H and S + H + G by admission and release group
+       *t* - 3, which are on ``cm_*`` and ``rel_cm_*`` in this clock, with
+       the change of S shifted; match bits against group *t* - 2 (in A3 and
+       on ``rel_rv_*``) and its lengths shifted for the shared room; the
+       candidate terms of group *t* - 1 (in A2) and of the lower lanes;
+       pool, global headroom and buffer space left in C(*t* + 1)
+   * - A2
+     - *t* + 1
+     - each room as one sum of the reads, the length and the changes of
+       groups *t* - 3 and *t* - 2; its range bits; the take of every subset
+       of the earlier lanes; its candidates; match bits against release
+       group *t* - 1 on ``rel_rv_*``; the parts of release group *t* - 2 for
+       the buffer total and global headroom credits
+   * - A3
+     - *t* + 2
+     - release credits in carry-save form; choice of a candidate by the
+       outcome of group *t* - 1; compare with the credit; decision of lanes
+       0, 1 and 2; the outcome register is ``cm_*``
+   * - A4
+     - *t* + 3
+     - drop reason from the registered check and buffer total results,
+       response register and ``evt_lossless_drop``
+
+A1 takes group *t* - 3 from the commit buses in its own clock, so
+``slb_adm`` keeps no copy of either commit bus.
+
+Rooms
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - room
+     - value in the lane's view
+     - candidate width
+   * - minimum
+     - MinLimit - M - n
+     - 11
+   * - shared
+     - (F << up) - ((S + n) << down)
+     - 18
+   * - pool free
+     - F - n
+     - 11
+   * - headroom
+     - HeadroomLimit - H - n
+     - 11
+   * - global headroom
+     - GlobalHeadroomSize - GU - n
+     - 11
+   * - buffer total
+     - 32,768 - T - n
+     - 11
+   * - XOFF level
+     - XoffThreshold - 1 - (S + H + G) - n
+     - 11
+
+A room passes when it is at or above zero.
+The shared test passes when the shared and the pool free rooms both pass.
+For alpha = 2^e, up is e and down is zero when e >= 0, and up is zero and
+down is -e otherwise, so one expression covers every alpha code.
+A1 shifts the reads, the length, the change of S by group *t* - 3 and the
+lengths of group *t* - 2, so A2 only scales the release parts of group
+*t* - 2, with the one-hot shifts, and the shared room stays a single sum.
+The PFC event of a lossless lane charged to shared is the failure of its XOFF
+level room.
+
+Lane *k* has 2^(3 + *k*) candidates of each room.
+Bits 0 to 2 of the candidate index say whether lanes 0 to 2 of group *t* - 1
+landed in the room's bucket, and bit 3 + *j* says the same of lane *j* < *k*
+of group *t*.
+The bucket that counts is minimum, shared, headroom or global headroom for
+those rooms, any bucket for the buffer total, and shared, headroom or global
+headroom for the XOFF level.
+A lane of another PG or pool has a zero term, so both candidates of its bit
+are equal.
+
+A room keeps its exact value at full width until A2 compares it with the
+candidate range of 10 bits (17 for shared).
+Inside the range the candidates are the room less each subset of the terms.
+The subset sums (the takes) are formed once per set of terms, so the
+minimum, headroom and XOFF level rooms share theirs, as do the buffer total
+and global headroom rooms.
+A candidate is the low bits of the room less its take by a prefix
+subtractor, and it is one bit wider than the range, so it needs no
+saturation.
+Outside the range, two registered range bits make A3 pass or fail the room
+by its sign alone, which no correction can change.
+The range bits of the shared room, the widest sum, come from a carry-save
+tree and a prefix adder of their own, while its candidates take the low bits
+of the plain sum.
+Five earlier admissions take at most 315 cells off a narrow room, and the
+credits give back at most 189 on a PG room and 378 on the buffer total and
+global headroom rooms, which also carry release group *t* - 2.
+In the shared room each of the PG's own cells weighs up to 128 at alpha
+1/128, which gives 40,635 and 24,381 for a range of 17 bits.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - register
+     - contents
+   * - ``adm_*_limit_a2``, ``adm_xoff_thr_a2``, ``adm_pg_*_a2``
+     - thresholds and counters read in A1
+   * - ``adm_scale_up_a2``, ``adm_scale_dn_a2``
+     - the two shifts of the lane's alpha, one-hot
+   * - ``adm_delta_*_a2``
+     - changes of M, H and S + H + G by group *t* - 3, and the change of S
+       shifted down (``adm_delta_shared_dn_a2``)
+   * - ``adm_free_a2``, ``adm_free_up_a2``, ``adm_shared_dn_a2``,
+       ``adm_cells_dn_a2``
+     - free space of the lane's pool, and the shifted operands of the shared
+       room
+   * - ``adm_cm_*_hit_a2``, ``adm_rel_*_hit_a2``
+     - match bits for group *t* - 2
+   * - ``adm_cm_term_pool_a2``, ``adm_cm_term_pg_a2``
+     - lengths of group *t* - 2 on the same pool or PG, shifted for the
+       shared room
+   * - ``adm_term_*_a2``
+     - candidate terms, the length of each lower lane on the same PG or pool
+   * - ``adm_ghdrm_free_a2``, ``adm_total_free_a2``
+     - global headroom and buffer space left in C(*t* + 1)
+   * - ``adm_cand_*_a3``
+     - candidate rooms, 56 per room over the three lanes
+   * - ``adm_scale_up_a3``, ``adm_scale_dn_a3``
+     - one-hot shifts for the shared credit
+   * - ``adm_fits_*_a3``, ``adm_high_*_a3``
+     - range and sign of each room
+   * - ``adm_rel_*_hit_a3``, ``adm_rel_total_a3``, ``adm_rel_ghdrm_a3``
+     - credit match bits, and the parts of release group *t* - 2
+   * - ``adm_take_*_a4``
+     - one-hot bucket of each admitted packet; with ``adm_pg_a4`` and the
+       other ``*_a4`` registers it is ``cm_*``
+   * - ``adm_checked_a4``, ``adm_check_reason_a4``, ``adm_total_ok_a4``
+     - result of the length and port checks, and whether the buffer total
+       room passed, from which A4 forms the drop reason
+   * - ``rsp_*``, ``evt_lossless_drop``
+     - response
+
+A3 loop
+~~~~~~~
+
+The outcome register ``adm_take_*_a4`` of group *t* - 1 picks a candidate of
+each room, and the lane decisions that follow load it again.
+The credits come from ``rel_cm_*`` at the start of A3 and are summed while the
+candidates are picked.
+Each lane is decided in parallel for every outcome of the lanes below it (1,
+5 and 25 cases for lanes 0, 1 and 2), with the candidate of each case fixed,
+and the real outcomes pick one case.
+On the loop, an outcome bit therefore passes a three-level candidate select,
+one compare with the credit, the bucket priority and one AND-OR per lower
+lane.
+
+Each admission lane gates the release parts with its registered match bits
+and compresses them into a sum and a carry word, without a carry chain.
+The parts of the shared credit are scaled before that, the pool part up and
+the PG part down, with the registered one-hot shifts.
+The buffer total and global headroom credits are the same for every lane
+and also take in the registered parts of release group *t* - 2.
+For the buffer total, each release lane's four parts are compressed before
+its valid bit gates them.
+``rel_rv_valid`` of the previous clock describes the same release group as
+``rel_cm_*``, so the credits read a registered copy of it.
+
+A compare adds the candidate (11 or 18 bits, sign-extended) to the two credit
+words in one 3:2 compressor and forms only the carry into the sign bit, by a
+parallel prefix of 12 or 19 bits.
+The drop reason is not formed in A3.
+A3 registers whether the buffer total room passed, and A4 forms the reason
+from it, from the registered checks and from the outcome.
+
+Service pool
+~~~~~~~~~~~~
+
+``cm_pool`` and ``rv_pool`` are the PG's service pool read in A1.
+A PG cannot change pool while a request for it is in the pipeline, because
+``pg_busy`` holds it from the clock of the request to its commit.
+
+slb_ecn
+-------
+
+``slb_ecn`` marks each release lane from the depth *d* that ``slb_rel``
+delivers at *t* + 4.
+Its parameters are read from the active bank by ``rel_pre_queue`` at the
+presentation clock *t*, like the threshold reads of A1, so a release
+presented in the clock after a commit edge is the first to use the new set.
+The parameters and the draw then wait in registers for the depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - clock
+     - work
+   * - E1
+     - *t*
+     - 128-to-1 reads of Kmin, Kmax, Pmax and Slope, draw *r* from bits 15:0
+       of the lane's LFSR
+   * - E2
+     - *t* + 1
+     - *r* < Pmax, Kmin x Slope reduced to two carry-save rows
+   * - E3
+     - *t* + 2
+     - Kmin x Slope added up
+   * - E4
+     - *t* + 3
+     - none
+   * - E5
+     - *t* + 4
+     - *d* >= Kmin and *d* >= Kmax, the sixteen partial products of
+       *d* x Slope and the inverted Kmin x Slope reduced to two rows
+   * - E6
+     - *t* + 5
+     - *r* < *q*, CE register
+   * -
+     - *t* + 6
+     - ``rel_rsp_ce`` beside ``rel_rsp_valid``
+
+The test *r* < min(Pmax, *q*), with *q* = ((*d* - Kmin) x Slope) >> 8, is
+split into *r* < Pmax, which needs only the parameters, and *r* < *q*.
+The product is taken as *d* x Slope - Kmin x Slope, so that no carry chain
+stands in front of the tree in E5, and it is never formed in binary.
+E5 keeps it as two carry-save rows, and E6 takes *r* < *q* as the sign of
+the rows plus -(*r* + 1) x 2^8 in one carry-propagate sum.
+The rows are kept modulo 2^34, which holds every value of a release in the
+ramp (from -2^24 to 2^32) with its sign.
+A release at or past Kmax is marked whatever the draw.
+
+Each lane's LFSR is a 32-bit register that resets to the lane's seed and, in
+every clock with ``ready`` high, loads its value sixteen steps on, through an
+unrolled XOR network.
+
+``slb_rel`` does not forward anything for the depth.
+C(*t* + 3) holds every admission and release presented before *t*, which is
+the view of a release presented at *t* less the earlier lanes of its clock.
+R2 adds up the lengths of the earlier lanes on the same queue, and R4 reads
+the queue depth from C(*t* + 3) by the registered queue index, takes them
+out and clamps the result at zero, as those lanes may have emptied the queue.

@@ -21,6 +21,10 @@ module slb_csr (
   cfg_alpha,
   cfg_pool,
   cfg_lossless,
+  cfg_ecn_kmin,
+  cfg_ecn_kmax,
+  cfg_ecn_pmax,
+  cfg_ecn_slope,
   cfg_pool_size,
   cfg_ghdrm_size,
   cfg_pause_time,
@@ -88,6 +92,8 @@ module slb_csr (
   localparam [2:0] FIELD_XOFF_THR = 3'd2;
   localparam [2:0] FIELD_XON_THR = 3'd3;
   localparam [2:0] FIELD_PG_CFG = 3'd4;
+  localparam ECN_TC_LSB = 4;
+  localparam ECN_SLOT_W = 4;
 
   // counters and watermarks
   localparam [APB_ADDR_W-1:0] ADDR_PG_CNT = 16'h8000;
@@ -168,6 +174,10 @@ module slb_csr (
   output wire [NUM_PGS*ALPHA_W-1:0] cfg_alpha;
   output wire [NUM_PGS*POOL_W-1:0] cfg_pool;
   output wire [NUM_PGS-1:0] cfg_lossless;
+  output wire [NUM_QUEUES*CNT_W-1:0] cfg_ecn_kmin;
+  output wire [NUM_QUEUES*CNT_W-1:0] cfg_ecn_kmax;
+  output wire [NUM_QUEUES*ECN_PROB_W-1:0] cfg_ecn_pmax;
+  output wire [NUM_QUEUES*CNT_W-1:0] cfg_ecn_slope;
   output wire [NUM_POOLS*CNT_W-1:0] cfg_pool_size;
   output wire [CNT_W-1:0] cfg_ghdrm_size;
   output wire [TIME_W-1:0] cfg_pause_time;
@@ -228,6 +238,9 @@ module slb_csr (
   reg apb_shadow_q;
   reg [PG_W-1:0] apb_pg_q;
   reg [2:0] apb_field_q;
+  reg apb_ecn_q;
+  reg [QUEUE_W-1:0] apb_queue_q;
+  reg [ECN_FIELD_W-1:0] apb_ecn_field_q;
 
   // global registers
   reg [MODE_W-1:0] reg_port_mode_q;
@@ -344,6 +357,17 @@ module slb_csr (
     : shadow_pool[bank_pg*POOL_W+:POOL_W];
   wire rd_lossless = dec_in_active ? cfg_lossless[bank_pg] : shadow_lossless[bank_pg];
 
+  // ecn parameters in the upper half of each port's bank, where slots past the
+  // last traffic class are left unmapped
+  wire [ECN_SLOT_W-1:0] ecn_slot = bank_offset[ECN_TC_LSB+:ECN_SLOT_W];
+  wire [ECN_FIELD_W-1:0] ecn_field = bank_offset[2+:ECN_FIELD_W];
+  wire ecn_valid = ({28'd0, bank_port} < NUM_PORTS) && ({28'd0, ecn_slot} < NUM_PRIOS) && bank_hole;
+  wire dec_shadow_ecn = dec_in_shadow && ecn_valid;
+  wire dec_active_ecn = dec_in_active && ecn_valid;
+  wire [QUEUE_W-1:0] bank_queue = {{PRIO_W{1'b0}}, bank_port[PORT_W-1:0]} * PRIOS_PER_PORT
+    + {{PORT_W{1'b0}}, ecn_slot[PRIO_W-1:0]};
+  wire [CNT_W-1:0] rd_ecn;
+
   reg [APB_DATA_W-1:0] rd_bank;
 
   always @* begin
@@ -427,11 +451,12 @@ module slb_csr (
   wire [APB_DATA_W-1:0] rd_data = ({APB_DATA_W{dec_global}} & rd_global)
     | ({APB_DATA_W{dec_shadow | dec_active}} & rd_bank)
     | ({APB_DATA_W{dec_pg_cnt}} & rd_pg_cnt)
-    | {{(APB_DATA_W - CNT_W) {1'b0}}, rd_counter};
+    | {{(APB_DATA_W - CNT_W) {1'b0}}, rd_counter}
+    | {{(APB_DATA_W - CNT_W) {1'b0}}, {CNT_W{dec_shadow_ecn | dec_active_ecn}} & rd_ecn};
 
   wire dec_counter = dec_pg_cnt | dec_q_cnt | dec_pool_cnt | dec_pipe_cnt;
-  wire dec_hit = dec_global | dec_shadow | dec_active | dec_counter;
-  wire dec_read_only = (dec_global & dec_global_ro) | dec_active | dec_counter;
+  wire dec_hit = dec_global | dec_shadow | dec_active | dec_shadow_ecn | dec_active_ecn | dec_counter;
+  wire dec_read_only = (dec_global & dec_global_ro) | dec_active | dec_active_ecn | dec_counter;
   wire dec_err = !dec_hit || (pwrite && dec_read_only);
 
   wire [WR_W-1:0] dec_wmask;
@@ -457,6 +482,9 @@ module slb_csr (
       apb_shadow_q <= 1'b0;
       apb_pg_q <= {PG_W{1'b0}};
       apb_field_q <= 3'd0;
+      apb_ecn_q <= 1'b0;
+      apb_queue_q <= {QUEUE_W{1'b0}};
+      apb_ecn_field_q <= {ECN_FIELD_W{1'b0}};
     end else begin
       apb_done_q  <= apb_start;
       apb_write_q <= apb_start && pwrite && !dec_err;
@@ -469,6 +497,9 @@ module slb_csr (
         apb_shadow_q <= dec_shadow;
         apb_pg_q <= bank_pg;
         apb_field_q <= bank_field;
+        apb_ecn_q <= dec_shadow_ecn;
+        apb_queue_q <= bank_queue;
+        apb_ecn_field_q <= ecn_field;
       end
     end
   end
@@ -665,6 +696,28 @@ module slb_csr (
     .cfg_alpha(cfg_alpha),
     .cfg_pool(cfg_pool),
     .cfg_lossless(cfg_lossless)
+  );
+
+  slb_csr_ecn #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS)
+  ) u_ecn (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wr_queue(apb_queue_q),
+    .wr_field(apb_ecn_field_q),
+    .wr_enable(wr_fire && apb_ecn_q),
+    .wr_data(wr_data[CNT_W-1:0]),
+    .wr_mask(apb_wmask_q[CNT_W-1:0]),
+    .commit(bank_commit),
+    .rd_queue(bank_queue),
+    .rd_field(ecn_field),
+    .rd_active(dec_in_active),
+    .rd_data(rd_ecn),
+    .cfg_ecn_kmin(cfg_ecn_kmin),
+    .cfg_ecn_kmax(cfg_ecn_kmax),
+    .cfg_ecn_pmax(cfg_ecn_pmax),
+    .cfg_ecn_slope(cfg_ecn_slope)
   );
 
   // configuration outputs

@@ -81,4 +81,21 @@ localparam WM_POOL = 3'd2;
 localparam WM_GHDRM = 3'd3;
 localparam WM_TOTAL = 3'd4;
 localparam WM_ALL = 3'd7;
+
+// ecn marking, probability in units of 2^-16 and slope in units of 2^-24 per cell
+localparam ECN_PROB_W = 16;
+localparam ECN_SLOPE_SHIFT = 8;
+localparam ECN_FIELD_W = 2;
+localparam ECN_FIELD_KMIN = 2'd0;
+localparam ECN_FIELD_KMAX = 2'd1;
+localparam ECN_FIELD_PMAX = 2'd2;
+localparam ECN_FIELD_SLOPE = 2'd3;
+
+// ecn draw lfsr of each release lane, seeds packed by lane
+localparam ECN_LFSR_W = 32;
+localparam [ECN_LFSR_W-1:0] ECN_LFSR_POLY = 32'h8020_0003;
+localparam ECN_LFSR_STEPS = 16;
+localparam [NUM_LANES*ECN_LFSR_W-1:0] ECN_LFSR_SEEDS = {
+  32'h2468_ACE0, 32'h1357_9BDF, 32'hACE1_2461
+};
 /* verilator lint_on UNUSEDPARAM */

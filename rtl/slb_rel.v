@@ -12,6 +12,11 @@ module slb_rel (
   req_discard,
   rsp_valid,
   rsp_uflow,
+  pre_queue,
+  deq_valid,
+  deq_depth,
+  deq_ect,
+  deq_discard,
   cnt_pg_min,
   cnt_pg_shared,
   cnt_pg_hdrm,
@@ -58,6 +63,13 @@ module slb_rel (
   input wire [NUM_LANES-1:0] req_discard;
   output wire [NUM_LANES-1:0] rsp_valid;
   output wire [NUM_LANES-1:0] rsp_uflow;
+
+  // ecn marking: queue at presentation t, then the dequeue at t+4
+  output wire [NUM_LANES*QUEUE_W-1:0] pre_queue;
+  output wire [NUM_LANES-1:0] deq_valid;
+  output wire [NUM_LANES*CNT_W-1:0] deq_depth;
+  output wire [NUM_LANES-1:0] deq_ect;
+  output wire [NUM_LANES-1:0] deq_discard;
 
   // committed state
   input wire [NUM_PGS*CNT_W-1:0] cnt_pg_min;
@@ -116,6 +128,9 @@ module slb_rel (
   localparam [LEFT_W-1:0] LEFT_CAP = 255;
   localparam [LEFT_W-1:0] LEFT_N_CAP = LEFT_CAP - MAX_CELLS;
 
+  // cells of the earlier lanes of a group on the same queue
+  localparam AHEAD_W = CELL_W + 1;
+
   localparam [31:0] PRIOS_WORD = NUM_PRIOS;
   localparam [PG_W-1:0] PRIOS_PG = PRIOS_WORD[PG_W-1:0];
   localparam [QUEUE_W-1:0] PRIOS_QUEUE = PRIOS_WORD[QUEUE_W-1:0];
@@ -158,6 +173,7 @@ module slb_rel (
   wire [NUM_LANES*READ_W-1:0] rel_rd_hdrm_c1;
   wire [NUM_LANES*READ_W-1:0] rel_rd_ghdrm_c1;
   wire [NUM_LANES*READ_W-1:0] rel_rd_q_c1;
+  reg [NUM_LANES*AHEAD_W-1:0] rel_ahead_c1;
 
   generate
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_r1
@@ -180,8 +196,26 @@ module slb_rel (
       assign rel_rd_hdrm_c1[lane*READ_W+:READ_W] = read_sat(cnt_pg_hdrm[pg*CNT_W+:CNT_W]);
       assign rel_rd_ghdrm_c1[lane*READ_W+:READ_W] = read_sat(cnt_pg_ghdrm[pg*CNT_W+:CNT_W]);
       assign rel_rd_q_c1[lane*READ_W+:READ_W] = read_sat(cnt_q_depth[queue*CNT_W+:CNT_W]);
+
     end
   endgenerate
+
+  // cells of the earlier lanes on the same queue, which the lane's ecn depth
+  // excludes; summed from the port side so that no R2 sum gains a load
+  integer dst_lane;
+  integer src_lane;
+
+  always @* begin
+    rel_ahead_c1 = {(NUM_LANES * AHEAD_W) {1'b0}};
+    for (dst_lane = 0; dst_lane < NUM_LANES; dst_lane = dst_lane + 1) begin
+      for (src_lane = 0; src_lane < dst_lane; src_lane = src_lane + 1) begin
+        if (rel_queue_c1[src_lane*QUEUE_W+:QUEUE_W] == rel_queue_c1[dst_lane*QUEUE_W+:QUEUE_W]) begin
+          rel_ahead_c1[dst_lane*AHEAD_W+:AHEAD_W] = rel_ahead_c1[dst_lane*AHEAD_W+:AHEAD_W] +
+            {{(AHEAD_W - CELL_W) {1'b0}}, rel_cells_c1[src_lane*CELL_W+:CELL_W]};
+        end
+      end
+    end
+  end
 
   reg [NUM_LANES-1:0] rel_take_r1;
   reg [NUM_LANES-1:0] rel_good_r1;
@@ -194,6 +228,10 @@ module slb_rel (
   reg [NUM_LANES*READ_W-1:0] rel_rd_hdrm_r1;
   reg [NUM_LANES*READ_W-1:0] rel_rd_ghdrm_r1;
   reg [NUM_LANES*READ_W-1:0] rel_rd_q_r1;
+  reg [NUM_LANES*AHEAD_W-1:0] rel_ahead_r1;
+  reg [NUM_LANES*QUEUE_W-1:0] rel_deq_queue_r1;
+  reg [NUM_LANES-1:0] rel_ect_r1;
+  reg [NUM_LANES-1:0] rel_discard_r1;
 
   // admission commits one clock older than adm_cm
   reg [NUM_LANES-1:0] rel_adm_old_valid_r1;
@@ -215,6 +253,10 @@ module slb_rel (
       rel_rd_hdrm_r1 <= {(NUM_LANES * READ_W) {1'b0}};
       rel_rd_ghdrm_r1 <= {(NUM_LANES * READ_W) {1'b0}};
       rel_rd_q_r1 <= {(NUM_LANES * READ_W) {1'b0}};
+      rel_ahead_r1 <= {(NUM_LANES * AHEAD_W) {1'b0}};
+      rel_deq_queue_r1 <= {(NUM_LANES * QUEUE_W) {1'b1}};
+      rel_ect_r1 <= {NUM_LANES{1'b0}};
+      rel_discard_r1 <= {NUM_LANES{1'b0}};
       rel_adm_old_valid_r1 <= {NUM_LANES{1'b0}};
       rel_adm_old_pg_r1 <= {(NUM_LANES * PG_W) {1'b0}};
       rel_adm_old_queue_r1 <= {(NUM_LANES * QUEUE_W) {1'b0}};
@@ -232,6 +274,10 @@ module slb_rel (
       rel_rd_hdrm_r1 <= rel_rd_hdrm_c1;
       rel_rd_ghdrm_r1 <= rel_rd_ghdrm_c1;
       rel_rd_q_r1 <= rel_rd_q_c1;
+      rel_ahead_r1 <= rel_ahead_c1;
+      rel_deq_queue_r1 <= rel_queue_c1;
+      rel_ect_r1 <= req_ect;
+      rel_discard_r1 <= req_discard;
       rel_adm_old_valid_r1 <= adm_cm_valid;
       rel_adm_old_pg_r1 <= adm_cm_pg;
       rel_adm_old_queue_r1 <= adm_cm_queue;
@@ -387,6 +433,10 @@ module slb_rel (
   reg [NUM_LANES*NUM_LANES-1:0] rel_adm_q_hit_r2;
   reg [NUM_LANES*NUM_LANES-1:0] rel_own_pg_hit_r2;
   reg [NUM_LANES*NUM_LANES-1:0] rel_own_q_hit_r2;
+  reg [NUM_LANES*AHEAD_W-1:0] rel_ahead_r2;
+  reg [NUM_LANES*QUEUE_W-1:0] rel_deq_queue_r2;
+  reg [NUM_LANES-1:0] rel_ect_r2;
+  reg [NUM_LANES-1:0] rel_discard_r2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,6 +452,10 @@ module slb_rel (
       rel_adm_q_hit_r2 <= {(NUM_LANES * NUM_LANES) {1'b0}};
       rel_own_pg_hit_r2 <= {(NUM_LANES * NUM_LANES) {1'b0}};
       rel_own_q_hit_r2 <= {(NUM_LANES * NUM_LANES) {1'b0}};
+      rel_ahead_r2 <= {(NUM_LANES * AHEAD_W) {1'b0}};
+      rel_deq_queue_r2 <= {(NUM_LANES * QUEUE_W) {1'b1}};
+      rel_ect_r2 <= {NUM_LANES{1'b0}};
+      rel_discard_r2 <= {NUM_LANES{1'b0}};
     end else begin
       rel_take_r2 <= rel_take_r1;
       rel_good_r2 <= rel_good_r1;
@@ -415,6 +469,10 @@ module slb_rel (
       rel_adm_q_hit_r2 <= rel_adm_q_hit_c2;
       rel_own_pg_hit_r2 <= rel_own_pg_hit_c2;
       rel_own_q_hit_r2 <= rel_own_q_hit_c2;
+      rel_ahead_r2 <= rel_ahead_r1;
+      rel_deq_queue_r2 <= rel_deq_queue_r1;
+      rel_ect_r2 <= rel_ect_r1;
+      rel_discard_r2 <= rel_discard_r1;
     end
   end
 
@@ -503,6 +561,10 @@ module slb_rel (
   reg [NUM_LANES*CELL_W-1:0] rel_drain_hdrm_r3;
   reg [NUM_LANES*CELL_W-1:0] rel_drain_shared_r3;
   reg [NUM_LANES*CELL_W-1:0] rel_drain_min_r3;
+  reg [NUM_LANES*AHEAD_W-1:0] rel_ahead_r3;
+  reg [NUM_LANES*QUEUE_W-1:0] rel_deq_queue_r3;
+  reg [NUM_LANES-1:0] rel_ect_r3;
+  reg [NUM_LANES-1:0] rel_discard_r3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,6 +578,10 @@ module slb_rel (
       rel_drain_hdrm_r3 <= {(NUM_LANES * CELL_W) {1'b0}};
       rel_drain_shared_r3 <= {(NUM_LANES * CELL_W) {1'b0}};
       rel_drain_min_r3 <= {(NUM_LANES * CELL_W) {1'b0}};
+      rel_ahead_r3 <= {(NUM_LANES * AHEAD_W) {1'b0}};
+      rel_deq_queue_r3 <= {(NUM_LANES * QUEUE_W) {1'b1}};
+      rel_ect_r3 <= {NUM_LANES{1'b0}};
+      rel_discard_r3 <= {NUM_LANES{1'b0}};
     end else begin
       rel_take_r3 <= rel_take_r2;
       rel_uflow_r3 <= rel_uflow_c3;
@@ -527,6 +593,10 @@ module slb_rel (
       rel_drain_hdrm_r3 <= rel_drain_hdrm_c3;
       rel_drain_shared_r3 <= rel_drain_shared_c3;
       rel_drain_min_r3 <= rel_drain_min_c3;
+      rel_ahead_r3 <= rel_ahead_r2;
+      rel_deq_queue_r3 <= rel_deq_queue_r2;
+      rel_ect_r3 <= rel_ect_r2;
+      rel_discard_r3 <= rel_discard_r2;
     end
   end
 
@@ -545,6 +615,54 @@ module slb_rel (
       assign cm_qcells[lane*CELL_W+:CELL_W] = rel_drain_r3[(lane*NUM_SPANS+SPAN_Q)*CELL_W+:CELL_W];
     end
   endgenerate
+
+  // R4: the depth for ecn, read from C(t+3), which holds every group presented
+  // before t, less the earlier lanes and clamped at zero as they drain; the read
+  // has its own copy of the queue, reset to ones so that synthesis does not merge
+  // it with rel_queue_r3 and the read selects stay off cm_queue
+  wire [NUM_LANES*CNT_W-1:0] rel_depth_c4;
+
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_r4
+      wire [QUEUE_W-1:0] queue = rel_deq_queue_r3[lane*QUEUE_W+:QUEUE_W];
+      wire [CNT_W-1:0] depth = cnt_q_depth[queue*CNT_W+:CNT_W];
+      wire [CNT_W-AHEAD_W-1:0] depth_high = depth[CNT_W-1:AHEAD_W];
+
+      // the earlier lanes take at most 126 cells, so they come off the low bits
+      // and the borrow selects the high part
+      wire [AHEAD_W:0] depth_low = {1'b0, depth[AHEAD_W-1:0]} -
+        {1'b0, rel_ahead_r3[lane*AHEAD_W+:AHEAD_W]};
+      wire depth_borrow = depth_low[AHEAD_W];
+      wire depth_empty = depth_borrow && depth_high == {(CNT_W - AHEAD_W) {1'b0}};
+      wire [CNT_W-AHEAD_W-1:0] depth_high_new = depth_borrow ? depth_high - 1'b1 : depth_high;
+
+      assign rel_depth_c4[lane*CNT_W+:CNT_W] = depth_empty
+        ? {CNT_W{1'b0}}
+        : {depth_high_new, depth_low[AHEAD_W-1:0]};
+    end
+  endgenerate
+
+  reg [NUM_LANES*CNT_W-1:0] rel_depth_r4;
+  reg [NUM_LANES-1:0] rel_ect_r4;
+  reg [NUM_LANES-1:0] rel_discard_r4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_depth_r4 <= {(NUM_LANES * CNT_W) {1'b0}};
+      rel_ect_r4 <= {NUM_LANES{1'b0}};
+      rel_discard_r4 <= {NUM_LANES{1'b0}};
+    end else begin
+      rel_depth_r4 <= rel_depth_c4;
+      rel_ect_r4 <= rel_ect_r3;
+      rel_discard_r4 <= rel_discard_r3;
+    end
+  end
+
+  assign pre_queue = rel_queue_c1;
+  assign deq_valid = rel_good_r4;
+  assign deq_depth = rel_depth_r4;
+  assign deq_ect = rel_ect_r4;
+  assign deq_discard = rel_discard_r4;
 
   // R4 copy for forwarding, response delay to t+6
   reg [NUM_LANES-1:0] rel_take_r4;

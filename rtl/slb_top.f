@@ -3,6 +3,7 @@ rtl/slb_rst_sync.v
 rtl/slb_sync_cell.v
 rtl/slb_csr.v
 rtl/slb_csr_bank.v
+rtl/slb_csr_ecn.v
 rtl/slb_adm.v
 rtl/slb_adm_fwd.v
 rtl/slb_adm_room.v
@@ -12,6 +13,8 @@ rtl/slb_adm_resolve.v
 rtl/slb_adm_csa.v
 rtl/slb_adm_sign.v
 rtl/slb_rel.v
+rtl/slb_ecn.v
+rtl/slb_ecn_csa.v
 rtl/slb_cnt.v
 rtl/slb_qtick.v
 rtl/slb_pfctx.v

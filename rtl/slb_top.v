@@ -135,6 +135,10 @@ module slb_top (
   wire [NUM_PGS*ALPHA_W-1:0] cfg_alpha;
   wire [NUM_PGS*POOL_W-1:0] cfg_pool;
   wire [NUM_PGS-1:0] cfg_lossless;
+  wire [NUM_QUEUES*CNT_W-1:0] cfg_ecn_kmin;
+  wire [NUM_QUEUES*CNT_W-1:0] cfg_ecn_kmax;
+  wire [NUM_QUEUES*ECN_PROB_W-1:0] cfg_ecn_pmax;
+  wire [NUM_QUEUES*CNT_W-1:0] cfg_ecn_slope;
   wire [NUM_POOLS*CNT_W-1:0] cfg_pool_size;
   wire [CNT_W-1:0] cfg_ghdrm_size;
   wire [TIME_W-1:0] cfg_pause_time;
@@ -191,6 +195,13 @@ module slb_top (
   wire [NUM_LANES*PG_W-1:0] rel_rv_pg;
   wire [NUM_LANES*POOL_W-1:0] rel_rv_pool;
 
+  // release lanes to ecn marking
+  wire [NUM_LANES*QUEUE_W-1:0] rel_pre_queue;
+  wire [NUM_LANES-1:0] rel_deq_valid;
+  wire [NUM_LANES*CNT_W-1:0] rel_deq_depth;
+  wire [NUM_LANES-1:0] rel_deq_ect;
+  wire [NUM_LANES-1:0] rel_deq_discard;
+
   // pfc transmit
   wire [NUM_PORTS*YIELD_W-1:0] tick_yield;
   wire [NUM_PORTS*FRAC_W-1:0] tick_phase;
@@ -198,7 +209,6 @@ module slb_top (
   wire [NUM_PGS-1:0] pfctx_pg_owed;
 
   // units not built yet drive their outputs inactive
-  assign rel_rsp_ce = {NUM_LANES{1'b0}};
   assign rx_tready = 1'b0;
   assign egr_eligible = {NUM_QUEUES{1'b0}};
   assign egr_flush = {NUM_QUEUES{1'b0}};
@@ -236,6 +246,10 @@ module slb_top (
     .cfg_alpha(cfg_alpha),
     .cfg_pool(cfg_pool),
     .cfg_lossless(cfg_lossless),
+    .cfg_ecn_kmin(cfg_ecn_kmin),
+    .cfg_ecn_kmax(cfg_ecn_kmax),
+    .cfg_ecn_pmax(cfg_ecn_pmax),
+    .cfg_ecn_slope(cfg_ecn_slope),
     .cfg_pool_size(cfg_pool_size),
     .cfg_ghdrm_size(cfg_ghdrm_size),
     .cfg_pause_time(cfg_pause_time),
@@ -342,6 +356,11 @@ module slb_top (
     .req_discard(rel_req_discard),
     .rsp_valid(rel_rsp_valid),
     .rsp_uflow(rel_rsp_uflow),
+    .pre_queue(rel_pre_queue),
+    .deq_valid(rel_deq_valid),
+    .deq_depth(rel_deq_depth),
+    .deq_ect(rel_deq_ect),
+    .deq_discard(rel_deq_discard),
     .cnt_pg_min(cnt_pg_min),
     .cnt_pg_shared(cnt_pg_shared),
     .cnt_pg_hdrm(cnt_pg_hdrm),
@@ -368,6 +387,25 @@ module slb_top (
     .adm_rv_valid(adm_rv_valid),
     .adm_rv_pg(adm_rv_pg),
     .adm_rv_queue(adm_rv_queue)
+  );
+
+  slb_ecn #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS)
+  ) u_ecn (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .ready(ready),
+    .rel_pre_queue(rel_pre_queue),
+    .rel_deq_valid(rel_deq_valid),
+    .rel_deq_depth(rel_deq_depth),
+    .rel_deq_ect(rel_deq_ect),
+    .rel_deq_discard(rel_deq_discard),
+    .cfg_ecn_kmin(cfg_ecn_kmin),
+    .cfg_ecn_kmax(cfg_ecn_kmax),
+    .cfg_ecn_pmax(cfg_ecn_pmax),
+    .cfg_ecn_slope(cfg_ecn_slope),
+    .ce(rel_rsp_ce)
   );
 
   slb_cnt #(

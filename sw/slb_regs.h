@@ -123,6 +123,29 @@
 #define SLB_XON_THR_RESET 256u
 #define SLB_PG_CFG_RESET 0x007u
 
+/* per-queue ecn parameters in the upper half of each port's banks, committed with the thresholds */
+#define SLB_ECN_OFFSET 0x100u
+#define SLB_ECN_TC_STRIDE 0x10u
+
+#define SLB_ECN_KMIN 0x0u
+#define SLB_ECN_KMAX 0x4u
+#define SLB_ECN_PMAX 0x8u
+#define SLB_ECN_SLOPE 0xCu
+
+#define SLB_SHADOW_ECN(port, tc, reg) \
+  (SLB_SHADOW_BASE + (port) * SLB_BANK_PORT_STRIDE + SLB_ECN_OFFSET + (tc) * SLB_ECN_TC_STRIDE + (reg))
+#define SLB_ACTIVE_ECN(port, tc, reg) \
+  (SLB_ACTIVE_BASE + (port) * SLB_BANK_PORT_STRIDE + SLB_ECN_OFFSET + (tc) * SLB_ECN_TC_STRIDE + (reg))
+
+/* pmax is in units of 2^-16 and slope in units of 2^-24 per cell */
+#define SLB_ECN_PROB_BITS 16u
+#define SLB_ECN_SLOPE_BITS 24u
+
+#define SLB_ECN_KMIN_RESET 0xFFFFu
+#define SLB_ECN_KMAX_RESET 0xFFFFu
+#define SLB_ECN_PMAX_RESET 0x0u
+#define SLB_ECN_SLOPE_RESET 0x0u
+
 /* counters and watermarks, read-only */
 #define SLB_PG_CNT_BASE 0x8000u
 #define SLB_PG_CNT_STRIDE 0x20u
