@@ -62,6 +62,11 @@ run_one() {
   fi
   local cmd=$VL_RUN
   [ "$sim" = verilator ] || cmd=$SIM2_RUN
+  # a test with a post-check writes a pfc capture for it, and passes only if both pass
+  local post="dv/post_checks/${name}.sh"
+  local capture="$out/${name}_${seed}.${sim}.pfc"
+  rm -f "$capture" "$capture".*
+  [ -f "$post" ] && cmd="$cmd +PFC_CAPTURE=$capture"
   TEST=$name SEED=$seed timeout "$limit" bash -c "$cmd" > "$log" 2>&1
   status=$?
   if [ $status -eq 124 ]; then
@@ -74,6 +79,8 @@ run_one() {
     echo "no TEST PASSED line, exit $status" > "$out/${name}_${seed}.${sim}.result"
   elif [ $status -ne 0 ]; then
     echo "exit $status" > "$out/${name}_${seed}.${sim}.result"
+  elif [ -f "$post" ] && ! timeout "$limit" bash "$post" "$capture" >> "$log" 2>&1; then
+    echo "post-check $post failed: $(grep -m1 FAIL "$log")" > "$out/${name}_${seed}.${sim}.result"
   else
     echo "ok" > "$out/${name}_${seed}.${sim}.result"
   fi

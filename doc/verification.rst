@@ -1,0 +1,599 @@
+Slothbear-PFC verification
+==========================
+
+Testbench
+---------
+
+The top-level testbench is ``slb_tb`` (``dv/slb_tb.sv``).
+It instantiates ``slb_top`` with ``NUM_PORTS`` and ``NUM_PRIOS`` (defaults 16
+and 8), connects every port by name to the interface ``slb_if``, generates
+the clock and starts one test, chosen with ``+TEST=name`` and seeded with
+``+SEED=n``.
+The classes take the interface with its default parameters, so only the
+default size is built.
+The file list is ``dv/slb_tb.f``, with paths relative to the repository root.
+
+The environment (``dv/env``) contains these parts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - job
+   * - ``slb_adm_driver``, ``slb_rel_driver``
+     - drive the three admission and release lanes from a schedule keyed by
+       clock, with random field values on idle lanes
+   * - ``slb_apb_master``
+     - APB4 transfers in order, with an optional random idle gap between
+       them, and drops the transfer in progress when the block is reset
+   * - ``slb_mac_model``
+     - one MAC per port on the PFC request channel, with a per-port
+       percentage of clocks with ``pfc_req_ready`` low and forced stalls,
+       and a log of every frame taken
+   * - ``slb_reset_driver``
+     - asserts and releases ``rst_n`` at scheduled clocks
+   * - ``slb_adm_monitor``, ``slb_rel_monitor``
+     - pair each request with the response on its lane 4 or 6 clocks later
+       and count what was seen
+   * - ``slb_traffic``
+     - random admissions at a set rate, and releases of the packets that
+       were admitted
+   * - ``slb_rand``
+     - a seeded generator, so that both simulators draw the same stimulus
+
+A single process changes the inputs right after each rising edge, and the
+monitors and the scoreboard sample at the falling edge.
+Clock *c* of the specification is the *c*-th rising edge since time zero in
+both.
+Expected values come only from the reference model in ``dv/model``, which the
+scoreboard steps every clock and compares with every output.
+The tests choose stimulus, such as the exact length that meets a threshold,
+from the register settings they wrote and from the model state, and never
+from the design's outputs.
+
+Every test starts from reset, ends by waiting for the last response, and
+passes when the scoreboard counted no error and made checks, every request
+was answered in its slot, and its own coverage checks hold.
+It then prints one line, ``TEST PASSED name seed=n`` or
+``TEST FAILED name seed=n reason``.
+A cycle watchdog fails the test when it runs past its clock limit, which
+``+MAX_CLOCKS=n`` overrides.
+``+TRACE_ADM``, ``+TRACE_REL``, ``+TRACE_APB`` and ``+TRACE_PFC`` print every
+response, register transfer and PFC request.
+
+Writing a test
+--------------
+
+A test extends ``slb_base_test`` (``dv/tests/slb_base_test.sv``), overrides
+``body()`` and, where it needs them, ``end_checks()``, and is added to
+``slb_select_test`` in ``dv/tests/slb_test_select.sv`` and to the file list
+ahead of that file.
+``body()`` starts in the first clock with ``ready`` high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - helper
+     - use
+   * - ``now()``, ``later(n)``, ``wait_clocks(n)``, ``wait_until(c)``,
+       ``wait_sampled()``
+     - clock index and waits, returning right after the inputs of a clock
+       were driven, or after its falling-edge sample
+   * - ``adm_item(...)``, ``rel_item(...)``, ``random_adm()``
+     - requests with the given fields
+   * - ``adm_at(c, lane, item)``, ``rel_at(c, lane, item)``
+     - present a request on a lane at a future clock
+   * - ``adm_send(...)``, ``rel_send(...)``
+     - present up to three requests in the next clock and wait for it
+   * - ``reg_write``, ``reg_read``, ``apb_post``, ``apb_access``
+     - register accesses, failing the test on an unexpected PSLVERR, or
+       returning the transfer as it ended
+   * - ``program_pg``, ``program_port``, ``commit``, ``commit_all``,
+       ``set_pool_size``, ``set_port_enable``, ``set_port_mode``,
+       ``set_ghdrm_size``
+     - firmware writes of the shadow banks and global settings
+   * - ``read_counters``, ``read_pool_counters``, ``read_pg_counters``
+     - counter reads, compared by the scoreboard
+   * - ``reset(hold, at)``
+     - a reset at a clock, returning the first clock with ``ready`` high
+   * - ``release_all()``, ``check_empty()``
+     - release every cell the monitors saw admitted, and fail when the
+       model still holds cells
+   * - ``fail(reason)``, ``check(condition, reason)``
+     - record a failure, reported once at the end
+   * - ``env.mac``, ``env.apb``, ``env.adm_mon``, ``env.rel_mon``, ``sb``
+     - MAC backpressure and frame log, the register master, the response
+       logs and the scoreboard with its model accessors
+
+Test plan
+---------
+
+The regression is ``dv/tests.list``, one test and seed a line.
+Each test runs in both simulators from a random initial state of the design
+with assertions on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+     - specification or review
+   * - ``adm_full_rate``
+     - three random admissions every clock for 4,000 clocks with releases
+       at the same rate, a light load and then one that keeps the pools at
+       their thresholds, with some lossless PGs and MAC backpressure
+     - Admission, Processing order, Release
+   * - ``adm_min_shared_boundary``
+     - three lanes of one clock on one PG at the boundary between minimum
+       and shared, in every lane position, with a release of the same PG in
+       the same clock (not seen) and in the clock before (seen), and
+       lossless PGs at the boundary between minimum and headroom
+     - Processing order, Admission, Where requests meet
+   * - ``adm_alpha_sweep``
+     - every alpha code 0 to 15 with the length one cell over and exactly at
+       the dynamic threshold, below alpha 1 both at equality and with the
+       largest slack that rounding could turn into a pass, alpha 1/128 with
+       F 20,000, S 10 and n 63, and a release of shared cells one clock
+       before the boundary admission, with the pool nearly full and with the
+       pool lowered below its use
+     - Admission (shared test), DR-7, DR-12
+   * - ``adm_fill_buckets``
+     - lossless and lossy PGs filled to the limit of each bucket, drop
+       reasons 3, 4 and 5, the global headroom pool shared by two PGs, a
+       minimum moved between PGs by commits so that the limits pass 32,768
+       cells, filling to exactly the buffer size, the lossless-drop
+       interrupt
+     - Admission, Per-port shadow banks, Registers
+   * - ``adm_bad_len_port_off``
+     - lengths 0, 1, 63, 64, 65, 128 and 255, disabled ports by PORT_ENABLE
+       and by every PORT_MODE, bad length ahead of disabled port, mode and
+       enable changes under full-rate traffic, releases of disabled ports
+     - Admission, PFC transmit (enabled port), Release
+   * - ``commit_mid_burst``
+     - shadow writes and single-write commits of one and of several ports
+       during full-rate traffic, empty and unchanged commits, and a PG
+       holding shared cells moved to another pool and back, then drained to
+       zero
+     - Per-port shadow banks, Admission (service pool), DR-5
+   * - ``rel_drain_underflow``
+     - drain in reverse order (global headroom, headroom, shared, minimum)
+       with counter reads after each step, three releases of one PG in one
+       clock, underflow of the PG, of the queue and of a later lane, bad
+       release lengths, releases of disabled ports, the underflow interrupt,
+       every counter read back after the drain
+     - Release, Counters and watermarks, Registers
+   * - ``reset_under_traffic``
+     - six resets at random clocks under full-rate traffic and register
+       traffic, an admission, a release and a register access in the first
+       clock with ``ready`` high, and a transfer started while ``ready`` is
+       low
+     - Clock and reset
+   * - ``apb_errors``
+     - PSLVERR on unmapped addresses and on writes of read-only registers
+       with no state change, reads of every register kind, reads of
+       write-only registers, byte strobes, field widths, ignored address
+       bits, back-to-back and spaced transfers, watermark clears including
+       the selections that restart nothing, the write-one-to-clear status
+     - Registers, Counters and watermarks
+   * - ``random_regression``
+     - random traffic on all or a few PGs, threshold sets drawn with
+       ``randomize()``, commits, port enables and pool sizes under traffic,
+       MAC backpressure and stalls, random pause time and gap, occasional
+       resets (``+EPOCHS=n`` lengthens it)
+     - all of the above, PFC transmit through the scoreboard
+   * - ``pfc_xoff_latency``
+     - 16 trials each of the three XOFF triggers (a charge to PG headroom,
+       to global headroom, and a shared charge that takes the level to
+       XoffThreshold) on random PGs and lanes, with the fill before the
+       trigger in the clocks just before it or in an earlier lane of its
+       clock, admissions of other ports in the same clocks and MAC
+       backpressure in half the trials; the latency from the admission to
+       the first valid request with the PG's bit and a nonzero time is
+       checked against the budget of 6 clocks and the scoreboard's log, and
+       the worst case of each trigger is printed
+     - PFC transmit, DR-11
+   * - ``pfc_xoff_after_xon``
+     - an XON frame of priority 4, held by the MAC and taken at a chosen
+       clock, with priority 3 of the same port going XOFF from 3 clocks
+       before to 4 clocks after that frame, MinGap 200; the XOFF reaches
+       the port within 6 clocks in every case
+     - PFC transmit, DR-2
+   * - ``pfc_xoff_after_refresh``
+     - the same with a refresh frame of priority 4 (PauseTime 200) in place
+       of the XON frame
+     - PFC transmit, DR-2
+   * - ``pfc_port_reenable``
+     - a PG in XOFF, with its frame taken or still pending under
+       backpressure, and a second PG set to XOFF by a threshold commit while
+       the port is disabled, by PORT_ENABLE and by PORT_MODE (8 x 100G for an
+       odd port, 2 x 400G for an even one); no request while the port is
+       disabled, and both XOFFs in the request 2 clocks after the enabling
+       write completes, inside the gap of the last frame
+     - PFC transmit, DR-16, DR-6
+   * - ``pfc_xon_owed``
+     - priority 3 drains to its XON level inside the gap that its XOFF frame
+       started, rises above XonThreshold and below XoffThreshold, priority 4
+       goes XOFF and its frame is taken without the withheld XON, PFC_STATE
+       shows the owed XON, and the XON is sent once priority 3 drains again
+     - PFC transmit, Registers, DR-18
+   * - ``pfc_merge_gap_refresh``
+     - a second XOFF and an XON merged into a request that the MAC holds and
+       taken as one frame, an XON-only request that falls without a frame
+       when the level rises again, refresh and XON-only frames at least
+       MinGap + 1 clocks after the frame before, and refresh intervals of
+       PauseTime / 2 quanta checked against the quantum rate in
+       16 x 50G, 8 x 100G and 2 x 400G on ports 0 and 8
+     - PFC transmit, Port quantum tick
+   * - ``pfc_backpressure_random``
+     - random traffic on lossless PGs of ports 0 to 7 with random
+       thresholds, in fill and drain phases, random ``pfc_req_ready``
+       backpressure and stalls on every port, and PauseTime and MinGap
+       changed under traffic, for about 9,000 clocks; at least 20 XOFF
+       events within 6 clocks, 10 XON and 5 refresh-only frames, and every
+       PG back in XON with no XON owed after the drain (``+EPOCHS=n``
+       lengthens it)
+     - PFC transmit
+   * - ``incast_8to1_lossless``
+     - eight 50G senders on priority 3 of ports 0 to 7 into queue 12.3,
+       drained at 50G, with a link-partner model per port, until every
+       sender has seen three XOFF to XON cycles and three refresh frames;
+       no lossless drop, every XOFF within 6 clocks, the headroom
+       watermarks read over APB, every counter zero after the drain, and
+       the captured PFC frames decoded by Scapy and tshark
+     - PFC transmit, Admission, Counters and watermarks
+   * - ``ecn_ramp``
+     - Kmin 300, Kmax 1,500, Pmax 30,000 and Slope 12,000 committed on
+       three queues of one egress port, each released on its own lane;
+       every lane admits and releases the same length on its queue every
+       clock, so each release sees the depth of the point (299, 500, 800,
+       1,200 where Pmax caps the ramp, and 1,500), for 20,001 ECT releases
+       per depth at three a clock; the measured fraction must be within
+       2 percentage points of the probability computed from the register
+       values, and non-ECT and discarded releases at Kmax are never marked
+     - ECN marking, Per-port shadow banks
+   * - ``ecn_random``
+     - ECN parameters drawn per queue (ramps, Kmax below Kmin, Kmax 0,
+       reset values, unconstrained values, Kmin equal to Kmax), rewritten
+       and committed under traffic at up to three admissions and releases a
+       clock on one to four egress ports, with mixed ECT and discard, a
+       reset in mid-traffic followed by a full reprogram, and bad release
+       lengths on a queue that marks everything; besides the scoreboard's
+       check of every mark, at least 1,000 marks, marks on the ramps and
+       with Kmax below Kmin, every eligible release marked under Kmax 0,
+       and no mark under the reset values or on non-ECT, discarded or
+       bad-length releases
+     - ECN marking, Per-port shadow banks, Clock and reset
+
+Incast test
+-----------
+
+``incast_8to1_lossless`` is the test of the headroom and XOFF targets.
+Ingress ports 0 to 7 each send priority 3 packets of 4 to 36 cells, drawn
+at random, to egress port 12 and traffic class 3, in 16 x 50G mode.
+A 50G port carries 50e9 / (8 x 256) cells a second, which is 625 / 12288
+cells per 480 MHz clock.
+Each sender adds 625 to a credit every clock and presents its next packet
+when the credit reaches 12,288 times its length, so it runs at exactly
+50G.
+More than three packets ready in one clock wait for the next, oldest first.
+The egress side keeps the admitted packets in admission order and
+releases the head packet when its own 50G credit covers it.
+
+Each ingress port has a link partner that sees the frames its MAC model
+takes, 480 clocks (1 us) after the take.
+This response time stands for the frame on the wire, the partner's decode
+and reaction, and its own data already on the wire toward the block.
+A priority 3 time T stops the sender for T quanta of 3072 / 625 clocks
+(512 bit times at 50G), and a time of zero resumes it.
+A stopped sender starts no packet, but finishes the packet it has started.
+The MAC models take every request in the clock it is raised.
+
+.. list-table:: Incast settings
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - MinLimit, XoffThreshold, XonThreshold
+     - 8, 48 and 32 cells
+   * - alpha, service pool 0
+     - 1/8, 1,024 cells
+   * - HeadroomLimit
+     - 97 cells
+   * - GlobalHeadroomSize
+     - 64 cells
+   * - PauseTime, MinGap
+     - 600 quanta (2,950 clocks), 64 clocks
+
+HeadroomLimit is sized from the response time.
+After the admission that raises XOFF, a sender goes on for the XOFF
+budget of 6 clocks and the 480 clocks of response, which is
+ceil(625 / 12288 x 486) = 25 cells, and then finishes the packet it has
+started, at most 36 cells.
+The packet that raised XOFF by entering headroom can also be 36 cells, so
+the limit is 25 + 36 + 36 = 97 cells.
+A refresh is sent every 300 quanta (1,475 clocks) and reaches the partner
+480 clocks later, well inside the 2,950 clocks of the pause.
+
+The test passes only when no packet of the eight PGs is dropped (counted
+from the responses), every entry of the scoreboard's XOFF latency log is
+at most 6 clocks, the scoreboard counted no error, and every counter reads
+zero after the drain.
+It prints, for each PG, the headroom watermark read from PG_HDRM_WM, the
+packets admitted and dropped and the frames taken, then the GHDRM_USED_WM
+watermark and the worst XOFF latency.
+
+PFC frame capture
+~~~~~~~~~~~~~~~~~
+
+``slb_pfc_capture`` (``dv/env/slb_pfc_capture.sv``) writes every frame
+that a MAC model takes, on any port, as the IEEE 802.1Qbb frame the MAC
+would send.
+The frame has destination 01-80-C2-00-00-01, source 02-00-00-00-00-*p*
+for port *p*, EtherType 0x8808, opcode 0x0101, the class-enable vector in
+the low byte of its 16-bit field and the eight times, padded with zeros to
+60 bytes.
+It is written to the hex dump named by ``+PFC_CAPTURE=path``, in the text
+format of text2pcap, stamped at one microsecond per clock so that the
+stamp gives back the clock number.
+The same class writes ``path.expected``, one line per frame (clock, port,
+vector and times) wherever the reference model predicted a valid request
+and the MAC model drove ``pfc_req_ready``.
+
+``dv/scripts/pfc_capture_check.py`` converts the dump with text2pcap,
+decodes the pcap with Scapy (``scapy.contrib.mac_control``) and compares
+every frame with the expected list: count, order, clock, port, length,
+destination, EtherType, opcode, vector and times.
+It then decodes the same pcap with tshark (``macc.*`` fields) and compares
+again.
+It fails on any mismatch, on an empty list and when text2pcap, tshark or
+Scapy is missing.
+
+A test with a script ``dv/post_checks/<name>.sh`` gets ``+PFC_CAPTURE``
+from ``dv/run_tests.sh``, and the script runs on the capture after the
+simulation has passed.
+The test passes only when both pass.
+Captures and their pcaps are written to ``build/tests``.
+
+Bound checkers
+--------------
+
+``dv/checkers/slb_binds.sv`` binds three checker modules into ``slb_top``, so
+they run in every test and in both simulators.
+They read the top-level ports and the internal buses of the
+microarchitecture (``adm_cm_*``, ``rel_cm_*``, ``cnt_*``, ``cfg_*`` and the PG
+state of PFC transmit), and keep their own accumulators and gap counters.
+Their properties use only ``|->``, ``|=>``, ``##N``, ``$past`` and
+``disable iff``, because Verilator accepts ``or``, ``within`` and ``[->N]``
+in sequences without checking them.
+Verilator also skips a property whose antecedent spans two clocks and whose
+``|=>`` consequent contains ``||``, so ``a_xoff_latency`` is written with
+``$past``.
+The commit buses of clock *c* are compared with C(*c* + 1).
+Rules that also hold in reset start at the second clock edge, because the
+first edge samples the block before its asynchronous reset has acted.
+A failed property stops Verilator and makes Poppy exit with an error, so the
+test fails in either simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - properties
+     - rule
+   * - ``slb_cnt_checker``
+     - ``a_total_balance``, ``a_pg_sum_balance``, ``a_pool_sum_balance``,
+       ``a_ghdrm_sum``, ``a_queue_balance``
+     - cells admitted less cells released equals the buffer total, the sum
+       of every PG's M, S, H and G, and the pool uses plus GU plus every
+       PG's M and H; GU equals the sum of every G; the queue depths sum to
+       the cells queued less the cells dequeued
+   * -
+     - ``a_pg_min_update`` to ``a_total_update``, ``a_no_wrap``
+     - every counter in C(*c* + 1) is its value in C(*c*) plus the commit
+       buses of *c*, and no counter leaves 0 to 65,535
+   * -
+     - ``a_pg_level``, ``a_rel_parts``, ``a_adm_cells``
+     - the level counter is S + H + G, a release drains at most 63 cells,
+       and an admission commits at least one cell
+   * - ``slb_pfctx_checker``
+     - ``a_pg_state``, ``a_pg_owed``
+     - XOFF and XON-owed follow the state rules of PFC transmit from the
+       committed levels, the active thresholds, the events and the frames
+       taken
+   * -
+     - ``a_xon_level``
+     - an XON bit at *c* + 1 implies a level in C(*c* + 1) at or below the
+       XonThreshold of *c*
+   * -
+     - ``a_lossy_absent``, ``a_headroom_lossless``
+     - no lossy PG is in a request or charged to headroom
+   * -
+     - ``a_event_headroom``, ``a_event_charge``
+     - every headroom charge raises an event, and every event comes with a
+       shared or headroom charge
+   * -
+     - ``a_xoff_latency``
+     - an event on a PG in XON is in the request two clocks later (*t* + 5),
+       unless the PG has left XOFF by then
+   * -
+     - ``a_ready_low``, ``a_port_enabled``, ``a_port_mode``,
+       ``a_idle_zero``, ``a_valid_vector``, ``a_time_unset``,
+       ``a_time_pause``, ``a_xoff_state``, ``a_xon_state``
+     - no request while ``ready`` is low or on a port that was disabled,
+       zero vector and times without valid, a nonzero vector with valid,
+       times only on enabled classes, PauseTime on XOFF classes, XOFF bits
+       only for PGs in XOFF and XON bits only for owed XONs
+   * -
+     - ``a_gap``
+     - a request without an XOFF bit only when the checker's own gap
+       counter is zero
+   * - ``slb_port_checker``
+     - ``a_pready_access``, ``a_pready_ready``, ``a_first_access_waits``,
+       ``a_second_access_ends``, ``a_completion_known``
+     - ``pready`` only in an access phase and never while ``ready`` is low,
+       exactly one wait state, known ``pslverr`` and read data at completion
+   * -
+     - ``a_adm_answered``, ``a_adm_origin``, ``a_rel_answered``,
+       ``a_rel_origin``
+     - every admission and release taken while ``ready`` is high is answered
+       exactly 4 and 6 clocks later, and no response appears otherwise
+
+Reference model
+---------------
+
+The reference model is the class ``slb_model`` in
+``dv/model/slb_model.sv``, written from the interface specification alone.
+It holds every counter, threshold bank, register and PFC state as plain
+integers and steps one clock at a time.
+Each step first predicts the outputs of the clock from the state left by
+earlier clocks, then takes the inputs presented in the clock and computes the
+state of the next one.
+The model never reads an output of the design.
+A PFC frame is taken in a clock where the model's own ``pfc_req_valid`` and
+the MAC's ``pfc_req_ready`` are both high.
+
+Two copies of the counters are kept.
+The view holds the effect of every request taken so far, and the lanes of a
+clock are resolved on it in lane order, admissions and releases each on the
+state at the start of the clock.
+The committed copy is C(*c*), which trails the view by the deltas of the
+three latest clocks and feeds the register reads, the watermarks, the PG levels of
+PFC transmit and the service pool rule.
+A short history of the last six clocks gives the responses at *t* + 4 and
+*t* + 6, the events of *c* - 3 and the admissions that block a pool change.
+
+.. list-table:: What the model implements
+   :header-rows: 1
+
+   * - area
+     - rules
+   * - reset and ready
+     - reset while ``rst_n`` is low, ``ready`` from the third clock after the
+       clock in which the release is sampled, no response for requests in
+       flight, no request taken while ``ready`` is low
+   * - admission
+     - bad length, disabled port (PORT_ENABLE and the port mode), buffer
+       total, then minimum, shared, PG headroom and global headroom, with
+       the shared test exact for every alpha code and a negative free space
+       when a pool was lowered below its use
+   * - release
+     - drain of G, H, S and M in that order, the queue depth clamped at zero,
+       the underflow flag for short drains and bad lengths
+   * - service pool
+     - a PG follows the pool of its active set once S is zero in C(*c*) and
+       no admission for it was presented in *c* - 3 to *c*
+   * - watermarks
+     - the peak of every watermark in C(*c*), and the WM_CLEAR restart
+       w(*w* + 2) = V(*w* + 1) with the selections that restart nothing
+   * - PFC transmit
+     - XOFF and XON state, send-XOFF and XON-owed flags, gap and refresh
+       counters, urgent and due requests, the class-enable vector and times,
+       and the frame taken
+   * - quantum tick
+     - one 24-bit phase accumulator per port, adding from the first clock
+       with ``ready`` high, the yield held at 3
+   * - ECN marking
+     - the depth in the release view, the ramp from Kmin to Kmax with Pmax
+       and Slope, and the three LFSRs advanced by 16 steps a clock
+   * - registers
+     - one wait state, the read value of the first access clock, writes at
+       the end of the completing clock, byte strobes, field widths, PSLVERR
+       for unmapped addresses and read-only writes, shadow and active banks
+       with COMMIT, INT_STATUS and INT_ENABLE with ``irq``
+
+The specification leaves a few cases open.
+The model settles them as the table shows, and a change of the
+specification changes these lines of the model.
+
+.. list-table:: Cases the specification leaves open
+   :header-rows: 1
+
+   * - case
+     - model
+   * - quanta rate in port mode 3 (no port enabled)
+     - QPC_50G, set by ``mode3_qpc_index``
+   * - WM_CLEAR written with byte 0 but without byte 1
+     - index 0
+   * - a counter pushed past 16 bits (a queue fed by admissions while
+       releases of other queues drain its PGs)
+     - exact integers, registers read the low 16 bits
+   * - ECN with Kmax below Kmin
+     - marked when the depth is at or above Kmax, as the marking rule
+       states
+
+Scoreboard
+~~~~~~~~~~
+
+``slb_scoreboard`` (``dv/model/slb_scoreboard.sv``) samples every port of
+``slb_if`` at each falling edge, steps the model and compares.
+Its class parameters are the interface's ``NUM_PORTS`` and ``NUM_PRIOS``
+(defaults 16 and 8), and the model takes any size, so a bench at a reduced
+size declares ``slb_scoreboard #(2, 2)``.
+Its clock index counts rising edges, like the drivers.
+A reset asserted in any clock resets the model in that clock.
+An unknown value on a compared output counts as a mismatch.
+
+.. list-table:: Compared outputs
+   :header-rows: 1
+
+   * - output
+     - compared
+   * - ``ready``, ``irq``, ``rx_tready``, ``egr_eligible``, ``egr_flush``
+     - every clock
+   * - ``adm_rsp_valid``, ``rel_rsp_valid``
+     - every clock, every lane
+   * - ``adm_rsp_admit``, ``adm_rsp_bucket``, ``adm_rsp_reason``,
+       ``rel_rsp_ce``, ``rel_rsp_uflow``
+     - when a response is expected on the lane
+   * - ``pfc_req_valid``, ``pfc_req_cev``, ``pfc_req_time``
+     - every clock, every port and class
+   * - ``pready``
+     - in every access clock (``psel`` and ``penable`` high) and while
+       ``ready`` is low
+   * - ``pslverr``
+     - when ``pready`` is expected
+   * - ``prdata``
+     - when ``pready`` is expected in a read
+
+The counts are ``errors`` and ``checks``, and ``checks_of(kind)`` and
+``errors_of(kind)`` give them per kind (``ready``, ``irq``, ``rx_tready``,
+``egr``, ``adm_rsp``, ``rel_rsp``, ``pfc_req`` and ``apb``).
+The first 20 mismatches are printed with the clock, the lane or port, the
+expected and the seen value, and ``report()`` prints the totals.
+The scoreboard gives no verdict itself, so a test must check ``errors``.
+
+For every PG that the model sets to XOFF on an enabled port, the scoreboard
+logs the clocks from the admission that raised the event (or from the clock
+of the level compare) to the first clock in which the design's request is
+valid with the PG's bit and a nonzero time.
+The log is measured on the design's outputs, so it shows the design's
+latency.
+An entry is dropped when the port is disabled or the PG leaves XOFF before
+the request appears.
+
+.. list-table:: Accessors for the tests
+   :header-rows: 1
+
+   * - accessor
+     - value
+   * - ``pg_count(pg, kind)``
+     - M, S, H or G of a PG in the committed state (kind 0 to 3)
+   * - ``queue_depth(q)``, ``pool_used(k)``, ``ghdrm_used()``, ``total()``
+     - the other committed counters
+   * - ``pg_hdrm_peak(pg)``, ``pg_xoff(pg)``
+     - the headroom watermark and the PFC state of a PG
+   * - ``admits(pg, bucket)``, ``drops(pg, reason)``
+     - responses predicted since the start of the run, -1 for any
+   * - ``xoff_latency_max(source)``, ``xoff_latency_count(source)``
+     - worst and count of the latency log, source 0 for admission events,
+       1 for the level compare, -1 for both
+   * - ``model.check_conservation()``, ``model.internal_errors``
+     - conservation in the committed state, and releases that would take a
+       pool or the total below zero
+
+The model leaves out what the specification does not define yet: PFC
+receive, TX FIFO credits, eligibility and the watchdog, whose outputs are
+compared with the specified constant low.
+It reads unknown inputs as zero and has no rule for APB transfers that break
+the protocol.
+Statistics are not modeled.

@@ -1,0 +1,87 @@
+function automatic slb_base_test slb_select_test(string name, slb_env env, int unsigned seed);
+  slb_base_test test;
+  case (name)
+    "adm_full_rate": begin
+      slb_adm_full_rate_test t = new(name, env, seed);
+      test = t;
+    end
+    "adm_min_shared_boundary": begin
+      slb_adm_min_shared_boundary_test t = new(name, env, seed);
+      test = t;
+    end
+    "adm_alpha_sweep": begin
+      slb_adm_alpha_sweep_test t = new(name, env, seed);
+      test = t;
+    end
+    "adm_fill_buckets": begin
+      slb_adm_fill_buckets_test t = new(name, env, seed);
+      test = t;
+    end
+    "adm_bad_len_port_off": begin
+      slb_adm_bad_len_port_off_test t = new(name, env, seed);
+      test = t;
+    end
+    "commit_mid_burst": begin
+      slb_commit_mid_burst_test t = new(name, env, seed);
+      test = t;
+    end
+    "rel_drain_underflow": begin
+      slb_rel_drain_underflow_test t = new(name, env, seed);
+      test = t;
+    end
+    "reset_under_traffic": begin
+      slb_reset_under_traffic_test t = new(name, env, seed);
+      test = t;
+    end
+    "apb_errors": begin
+      slb_apb_errors_test t = new(name, env, seed);
+      test = t;
+    end
+    "random_regression": begin
+      slb_random_regression_test t = new(name, env, seed);
+      test = t;
+    end
+    "pfc_xoff_latency": begin
+      slb_pfc_xoff_latency_test t = new(name, env, seed);
+      test = t;
+    end
+    "pfc_xoff_after_xon": begin
+      slb_pfc_xoff_after_xon_test t = new(name, env, seed);
+      test = t;
+    end
+    "pfc_xoff_after_refresh": begin
+      slb_pfc_xoff_after_refresh_test t = new(name, env, seed);
+      test = t;
+    end
+    "pfc_port_reenable": begin
+      slb_pfc_port_reenable_test t = new(name, env, seed);
+      test = t;
+    end
+    "pfc_xon_owed": begin
+      slb_pfc_xon_owed_test t = new(name, env, seed);
+      test = t;
+    end
+    "pfc_merge_gap_refresh": begin
+      slb_pfc_merge_gap_refresh_test t = new(name, env, seed);
+      test = t;
+    end
+    "pfc_backpressure_random": begin
+      slb_pfc_backpressure_random_test t = new(name, env, seed);
+      test = t;
+    end
+    "ecn_ramp": begin
+      slb_ecn_ramp_test t = new(name, env, seed);
+      test = t;
+    end
+    "ecn_random": begin
+      slb_ecn_random_test t = new(name, env, seed);
+      test = t;
+    end
+    "incast_8to1_lossless": begin
+      slb_incast_8to1_lossless_test t = new(name, env, seed);
+      test = t;
+    end
+    default: test = null;
+  endcase
+  return test;
+endfunction
