@@ -780,7 +780,7 @@ The parameters are at these offsets from the port's shadow bank base
 (0x3000 + p x 0x200).
 A commit copies them with the PG thresholds, and a release presented at the
 clock after the commit edge is the first to use them.
-With the reset values no packet is marked.
+With the reset values no packet is marked below a depth of 65,535.
 
 Where requests meet
 -------------------

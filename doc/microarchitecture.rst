@@ -657,6 +657,12 @@ unrolled XOR network.
 ``slb_rel`` does not forward anything for the depth.
 C(*t* + 3) holds every admission and release presented before *t*, which is
 the view of a release presented at *t* less the earlier lanes of its clock.
-R2 adds up the lengths of the earlier lanes on the same queue, and R4 reads
-the queue depth from C(*t* + 3) by the registered queue index, takes them
-out and clamps the result at zero, as those lanes may have emptied the queue.
+R1 adds up the lengths of the earlier lanes on the same queue from the
+ports.
+R4 reads the queue depth from C(*t* + 3), takes those lengths out and clamps
+the result at zero, as the earlier lanes may have emptied the queue.
+They take at most 126 cells, so they come off the low seven bits and the
+borrow selects the high part.
+The read has its own copy of the queue index, reset to ones, so that
+synthesis keeps it apart from ``cm_queue`` and the read multiplexers do not
+load the commit bus.
