@@ -105,7 +105,7 @@ specification.
        admitted while the exact test refused.
      - medium
      - Covered by the signed rooms of DR-7.
-     - ``adm_alpha_sweep``
+     - ``adm_alpha_sweep``, ``adm_buffer_churn``
    * - DR-13
      - Received pause, credits, eligibility and flush were indexed by
        priority while queues are indexed by traffic class, so a paused
@@ -122,7 +122,7 @@ specification.
      - high
      - Every bucket also needs buffer total + n <= 32,768, with its own drop
        reason, and firmware lowers limits before raising others.
-     - ``adm_fill_buckets``
+     - ``adm_fill_buckets``, ``adm_buffer_churn``
    * - DR-15
      - With one eligibility threshold per priority, three priorities each
        saw 63 shared credits and together borrowed 189.

@@ -241,6 +241,18 @@ with assertions on.
        watermarks read over APB, every counter zero after the drain, and
        the captured PFC frames decoded by Scapy and tshark
      - PFC transmit, Admission, Counters and watermarks
+   * - ``adm_buffer_churn``
+     - three admissions every clock against the buffer total (minimum limits
+       above the buffer) and then against the dynamic threshold of a
+       3,000-cell pool at alpha 8, with releases whenever the use is near
+       the limit, so admissions meet the limit one and two clocks after
+       release credits
+     - Admission, Processing order, DR-12, DR-14
+   * - ``apb_strobes``
+     - random byte strobes on every shadow bank field, the ECN parameters and
+       the global settings, each read back, with commits of random port masks
+       under partial strobes and reads of the active bank
+     - Registers, Per-port shadow banks
    * - ``ecn_ramp``
      - Kmin 300, Kmax 1,500, Pmax 30,000 and Slope 12,000 committed on
        three queues of one egress port, each released on its own lane;
@@ -263,6 +275,41 @@ with assertions on.
        and no mark under the reset values or on non-ECT, discarded or
        bad-length releases
      - ECN marking, Per-port shadow banks, Clock and reset
+
+Planned tests
+-------------
+
+These cases belong to units that are not built yet.
+Their rules are in the interface specification under "Rules for parts not
+yet built", and each becomes a test when its unit lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - planned test
+     - review
+   * - priority-3 packets queued in traffic class 5 of a port whose partner
+       pauses priority 3: the queue of class 3 must hold, the watchdog must
+       watch it, and class 5 must stay eligible
+     - egress eligibility, flush and watchdog with priority and traffic
+       class set apart on every release
+     - DR-13
+   * - three priorities with no reserved credit left and 63 shared credits
+       on the port, each issued a 63-cell packet in one clock
+     - egress credits with the shared threshold at the port's issue limit,
+       no overrun and no error
+     - DR-15
+   * - a port disabled by a mode change with 300 cells in its TX FIFO, the
+       MAC discarding them, then enabled again
+     - egress credits held at zero while disabled, full credit after enable,
+       late returns ignored
+     - DR-17
+   * - pause timers at every speed and arrival phase, including a time of 1
+       at 400G loaded at phase 0.9, a phase of 0.99 at 50G and a full
+       65,535-quanta pause
+     - PFC receive storm with the eligibility vector checked every clock
+     - DR-1, DR-9
 
 Incast test
 -----------

@@ -21,11 +21,14 @@ dv/tests/slb_adm_full_rate_test.sv
 dv/tests/slb_adm_min_shared_boundary_test.sv
 dv/tests/slb_adm_alpha_sweep_test.sv
 dv/tests/slb_adm_fill_buckets_test.sv
+dv/tests/slb_adm_buffer_churn_test.sv
 dv/tests/slb_adm_bad_len_port_off_test.sv
 dv/tests/slb_commit_mid_burst_test.sv
 dv/tests/slb_rel_drain_underflow_test.sv
+dv/tests/slb_rel_lane_collisions_test.sv
 dv/tests/slb_reset_under_traffic_test.sv
 dv/tests/slb_apb_errors_test.sv
+dv/tests/slb_apb_strobes_test.sv
 dv/tests/slb_random_regression_test.sv
 dv/tests/slb_pfc_base_test.sv
 dv/tests/slb_pfc_xoff_latency_test.sv

@@ -17,6 +17,14 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_adm_fill_buckets_test t = new(name, env, seed);
       test = t;
     end
+    "adm_buffer_churn": begin
+      slb_adm_buffer_churn_test t = new(name, env, seed);
+      test = t;
+    end
+    "apb_strobes": begin
+      slb_apb_strobes_test t = new(name, env, seed);
+      test = t;
+    end
     "adm_bad_len_port_off": begin
       slb_adm_bad_len_port_off_test t = new(name, env, seed);
       test = t;
@@ -27,6 +35,10 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
     end
     "rel_drain_underflow": begin
       slb_rel_drain_underflow_test t = new(name, env, seed);
+      test = t;
+    end
+    "rel_lane_collisions": begin
+      slb_rel_lane_collisions_test t = new(name, env, seed);
       test = t;
     end
     "reset_under_traffic": begin
