@@ -30,6 +30,9 @@ All state is in flops.
        release
    * - ``slb_ecn_csa``
      - three-to-two carry-save tree of the ECN products
+   * - ``slb_adm_*``
+     - the admission stages and their adder trees, listed in the slb_adm
+       section
    * - ``slb_cnt``
      - counter file, PG service pools, watermarks
    * - ``slb_qtick``
@@ -118,9 +121,11 @@ Lane fields are packed by lane, as at the top-level ports.
    * - ``tick_yield``, ``tick_phase``
      - quanta yielded by each port's accumulator in c, and its phase
 
-The A2 stages forward from the commit buses: group t - 2 is on the bus at
-t + 1, and group t - 3 was on it at t, so each pipeline keeps a one-clock
-copy of the other's commit bus.
+Both pipelines forward from the commit buses.
+Group t - 2 is on the bus at t + 1 and group t - 3 was on it at t, so the
+release pipeline keeps a one-clock copy of the admission commit bus, while
+the admission pipeline takes group t - 3 in A1, in the clock it is on the
+bus.
 A3 and R3 match their lanes against the other pipeline's resolving group in
 A2 or R2, from its ``rv`` bus, and pick or add the registered commits in the
 next clock.
