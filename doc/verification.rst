@@ -248,6 +248,11 @@ with assertions on.
        the limit, so admissions meet the limit one and two clocks after
        release credits
      - Admission, Processing order, DR-12, DR-14
+   * - ``rel_lane_collisions``
+     - three releases of one PG every clock, often on one queue, behind the
+       earlier lanes of their clock, while admissions to another queue are in
+       flight every clock, until the PG and its queues run dry and underflow
+     - Release, Processing order
    * - ``apb_strobes``
      - random byte strobes on every shadow bank field, the ECN parameters and
        the global settings, each read back, with commits of random port masks

@@ -12,7 +12,7 @@ class slb_rel_lane_collisions_test extends slb_base_test;
     return held;
   endfunction
 
-  // every bucket of pg 3.2 filled, its cells queued in classes 2 of ports 5 and 6
+  // every bucket of pg 3.2 filled, its cells queued in class 2 of ports 5 and 6
   task fill();
     set_ghdrm_size(400);
     program_pg(3, 2, 100, 200, 60000, 50000, 3, 0, 1);
