@@ -218,12 +218,18 @@ class slb_base_test;
     ledger_update();
   endtask
 
+  // cells the model holds for a pg, over its four counters
+  function int pg_held(int pg);
+    int held = 0;
+    for (int kind = 0; kind < 4; kind++) held += sb.pg_count(pg, kind);
+    return held;
+  endfunction
+
   // the model holds no cell after a drain
   function void check_empty();
     if (sb.total() == 0) return;
     for (int pg = 0; pg < num_ports * num_prios; pg++) begin
-      int held = 0;
-      for (int kind = 0; kind < 4; kind++) held += sb.pg_count(pg, kind);
+      int held = pg_held(pg);
       if (held > 0) $display("%s: pg %0d.%0d holds %0d cells after the drain", name, pg / num_prios,
                              pg % num_prios, held);
     end

@@ -6,12 +6,6 @@ class slb_rel_lane_collisions_test extends slb_base_test;
     max_clocks = 40000;
   endfunction
 
-  function int pg_held();
-    int held = 0;
-    for (int kind = 0; kind < 4; kind++) held += sb.pg_count(3 * num_prios + 2, kind);
-    return held;
-  endfunction
-
   // every bucket of pg 3.2 filled, its cells queued in class 2 of ports 5 and 6
   task fill();
     set_ghdrm_size(400);
@@ -36,7 +30,7 @@ class slb_rel_lane_collisions_test extends slb_base_test;
     uflows_before = env.rel_mon.underflows;
     for (int clock = 0; clock < 2000; clock++) begin
       longint at = later(1);
-      if (pg_held() == 0 && env.rel_mon.underflows > uflows_before) break;
+      if (pg_held(3 * num_prios + 2) == 0 && env.rel_mon.underflows > uflows_before) break;
       for (int lane = 0; lane < 3; lane++)
         rel_at(at, lane, rel_item(3, 2, 5 + rng.range(0, 1), 2, rng.range(1, 63)));
       adm_at(at, 0, adm_item(9, 1, 7, 1, rng.range(1, 63)));
