@@ -36,7 +36,7 @@ All state is in flops.
    * - ``slb_cnt``
      - counter file, PG service pools, watermarks
    * - ``slb_qtick``
-     - per-port fractional quantum tick
+     - fractional quantum tick, one for every port
    * - ``slb_pfctx``
      - PG hysteresis and per-port PFC request channels
 
@@ -119,7 +119,7 @@ Lane fields are packed by lane, as at the top-level ports.
      - the active settings, flop outputs of ``slb_csr``; ``cfg_port_en``
        is already masked by the port mode
    * - ``tick_yield``, ``tick_phase``
-     - quanta yielded by each port's accumulator in c, and its phase
+     - quanta yielded by the block's accumulator in c, and its phase
 
 Both pipelines forward from the commit buses.
 Group t - 2 is on the bus at t + 1 and group t - 3 was on it at t, so the

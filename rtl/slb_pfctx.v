@@ -55,7 +55,7 @@ module slb_pfctx (
   input wire [CNT_W-1:0] cfg_min_gap;
 
   // quanta yielded per port
-  input wire [NUM_PORTS*YIELD_W-1:0] tick_yield;
+  input wire [YIELD_W-1:0] tick_yield;
 
   // requests to the macs
   output wire [NUM_PORTS-1:0] pfc_req_valid;
@@ -201,7 +201,7 @@ module slb_pfctx (
       wire due;
 
       assign carried_xoff = pfctx_cev_xoff_p3[port*NUM_PRIOS+:NUM_PRIOS];
-      assign yield = tick_yield[port*YIELD_W+:YIELD_W];
+      assign yield = tick_yield;
       assign refresh_load = pfctx_take_p2[port] && (carried_xoff != {NUM_PRIOS{1'b0}});
 
       always @(*) begin

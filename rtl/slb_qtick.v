@@ -20,8 +20,8 @@ module slb_qtick (
   input wire [QPC_W-1:0] cfg_qpc_50g;
   input wire [QPC_W-1:0] cfg_qpc_100g;
   input wire [QPC_W-1:0] cfg_qpc_400g;
-  output wire [NUM_PORTS*YIELD_W-1:0] tick_yield;
-  output wire [NUM_PORTS*FRAC_W-1:0] tick_phase;
+  output wire [YIELD_W-1:0] tick_yield;
+  output wire [FRAC_W-1:0] tick_phase;
 
   localparam SUM_W = QPC_W + 1;
   localparam WHOLE_W = SUM_W - FRAC_W;
@@ -38,31 +38,25 @@ module slb_qtick (
     endcase
   end
 
-  genvar port;
+  reg [FRAC_W-1:0] qtick_phase_t1;
+  wire [SUM_W-1:0] qtick_sum_t1;
+  wire [WHOLE_W-1:0] qtick_whole_t1;
 
-  generate
-    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
-      reg  [ FRAC_W-1:0] phase_t1;
-      wire [  SUM_W-1:0] sum_t1;
-      wire [WHOLE_W-1:0] whole_t1;
+  // one accumulator serves every port, because the port mode sets one speed for all
+  assign qtick_sum_t1 = {{(SUM_W - FRAC_W) {1'b0}}, qtick_phase_t1} + {1'b0, qtick_qpc_t1};
+  assign qtick_whole_t1 = qtick_sum_t1[SUM_W-1:FRAC_W];
 
-      assign sum_t1   = {{(SUM_W - FRAC_W) {1'b0}}, phase_t1} + {1'b0, qtick_qpc_t1};
-      assign whole_t1 = sum_t1[SUM_W-1:FRAC_W];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          phase_t1 <= {FRAC_W{1'b0}};
-        end else if (ready) begin
-          phase_t1 <= sum_t1[FRAC_W-1:0];
-        end
-      end
-
-      // a rate of 3.0 quanta or more can carry a fourth quantum that the
-      // yield field cannot hold, so it is held at the field maximum
-      assign tick_yield[port*YIELD_W+:YIELD_W] =
-          (whole_t1 > YIELD_MAX) ? YIELD_MAX[YIELD_W-1:0] : whole_t1[YIELD_W-1:0];
-      assign tick_phase[port*FRAC_W+:FRAC_W] = phase_t1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qtick_phase_t1 <= {FRAC_W{1'b0}};
+    end else if (ready) begin
+      qtick_phase_t1 <= qtick_sum_t1[FRAC_W-1:0];
     end
-  endgenerate
+  end
+
+  // a rate of 3.0 quanta or more can carry a fourth quantum that the
+  // yield field cannot hold, so it is held at the field maximum
+  assign tick_yield = (qtick_whole_t1 > YIELD_MAX) ? YIELD_MAX[YIELD_W-1:0] : qtick_whole_t1[YIELD_W-1:0];
+  assign tick_phase = qtick_phase_t1;
 
 endmodule

@@ -203,8 +203,8 @@ module slb_top (
   wire [NUM_LANES-1:0] rel_deq_discard;
 
   // pfc transmit
-  wire [NUM_PORTS*YIELD_W-1:0] tick_yield;
-  wire [NUM_PORTS*FRAC_W-1:0] tick_phase;
+  wire [YIELD_W-1:0] tick_yield;
+  wire [FRAC_W-1:0] tick_phase;
   wire [NUM_PGS-1:0] pfctx_pg_xoff;
   wire [NUM_PGS-1:0] pfctx_pg_owed;
 
