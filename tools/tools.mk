@@ -12,8 +12,8 @@ SIM2_RUN = poppy sim -f $(TB_LIST) --top $(TB_TOP) \
 # structural checks on the whole design
 ELAB_RUN = gatesyn lint --top $(TOP) --rules chip --no-latches --portable -f $(RTL_LIST)
 
-SYNTH_RUN = gatesyn tools/synth.tcl $(TOP) $(RTL_LIST) syn/$(TOP).sdc $(SYN_LIB_DIR) \
-  $(BUILD)/synth $(SYN_THREADS)
-SYNTH_REPORT = python3 tools/synth_report.py $(BUILD)/synth
+SYNTH_RUN = gatesyn tools/synth.tcl $(SYNTH_TOP) $(RTL_LIST) $(SDC) $(SYN_LIB_DIR) \
+  $(SYNTH_DIR) $(SYN_THREADS)
+SYNTH_REPORT = python3 tools/synth_report.py $(SYNTH_DIR)
 
 TOOL_VERSIONS = gatesyn --version; poppy --version; laypnr -version; eqcheck --version
