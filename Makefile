@@ -1,12 +1,18 @@
 TOP := slb_top
 RTL_LIST := rtl/slb_top.f
 LINT_WAIVERS := rtl/slb_lint.vlt
+SDC := syn/slb_top.sdc
 TB_TOP := slb_tb
 TB_LIST := dv/slb_tb.f
 BUILD := build
 JOBS ?= 2
 SMALL_PORTS := 2
 SMALL_PRIOS := 2
+
+# make synth UNIT=slb_adm synthesizes one unit alone under the same constraints
+UNIT ?= $(TOP)
+SYNTH_TOP := $(UNIT)
+SYNTH_DIR = $(BUILD)/synth$(if $(filter-out $(TOP),$(UNIT)),/$(UNIT))
 
 include tools/tools.mk
 
@@ -55,6 +61,7 @@ lint: filelist
 	$(SLANG_LINT) -G NUM_PORTS=$(SMALL_PORTS) -G NUM_PRIOS=$(SMALL_PRIOS)
 
 test: filelist
+	@mkdir -p $(BUILD)
 	@VL_BUILD='$(VL_BUILD)' VL_RUN='$(VL_RUN)' SIM2_NAME='$(SIM2_NAME)' SIM2_RUN='$(SIM2_RUN)' \
 	  JOBS=$(JOBS) dv/run_tests.sh $(if $(TEST),$(TEST) $(SEED))
 
@@ -63,10 +70,10 @@ elab: filelist
 	$(ELAB_RUN) -G NUM_PORTS=$(SMALL_PORTS) -G NUM_PRIOS=$(SMALL_PRIOS)
 
 synth: filelist
-	@mkdir -p $(BUILD)/synth
-	@echo "synthesis log: $(BUILD)/synth/synth.log"
-	@$(SYNTH_RUN) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 30 $(BUILD)/synth/synth.log; exit 1; }
-	@$(SYNTH_REPORT) > $(BUILD)/synth/report.txt; status=$$?; cat $(BUILD)/synth/report.txt; exit $$status
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synthesis log: $(SYNTH_DIR)/synth.log"
+	@$(SYNTH_RUN) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
+	@$(SYNTH_REPORT) > $(SYNTH_DIR)/report.txt; status=$$?; cat $(SYNTH_DIR)/report.txt; exit $$status
 
 mutants: filelist
 	@VL_FLAGS='$(VL_COMMON) $(call vl_opt,$(MUTANT_OPT))' JOBS=$(JOBS) dv/mutants/run.sh --listed
