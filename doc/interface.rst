@@ -6,6 +6,9 @@ For every packet it decides whether the cells are charged to the PG minimum,
 the shared pool, PG headroom or the global headroom pool, or are dropped.
 It keeps the buffer counters, raises and refreshes PFC XOFF and XON requests
 toward the MACs, and answers releases by draining the counters again.
+On the egress side it obeys the PFC and PAUSE frames that the MACs receive,
+keeps the credits of each MAC's TX FIFO, and tells the egress scheduler which
+queues may send and which must be flushed.
 This document specifies what is seen at the ports and registers.
 It is the reference for the transaction-level model and the tests.
 
@@ -35,12 +38,14 @@ The first clock with ``ready`` high is a normal clock: requests presented in
 it are taken.
 
 While ``ready`` is low the block takes no admission, release or credit-return
-lane, holds ``rx_tready`` low, drives every ``pfc_req_valid`` low, gives no
-response on any lane, and holds ``pready`` low, so an APB transfer waits.
+lane, holds ``rx_tready`` low, drives every ``pfc_req_valid``,
+``egr_eligible`` and ``egr_flush`` bit low, gives no response on any lane,
+and holds ``pready`` low, so an APB transfer waits.
 A transfer in progress when ``rst_n`` is asserted is abandoned and changes
 nothing, and the master starts it again after ``ready`` rises.
-Reset clears every counter, watermark, PG state, timer and pending request,
-and sets every register to its reset value.
+Reset clears every counter, watermark, statistic, credit, PG state, timer and
+pending request, drops a MAC Control frame partly received, and sets every
+register to its reset value.
 Requests in flight when reset is asserted get no response.
 
 The block has one clock domain, so a reset of the block is the only reset.
@@ -155,11 +160,11 @@ Every lane is independent, and all three lanes may be valid in every clock.
    * - ``crd_ret_valid``, ``crd_ret_port``, ``crd_ret_tc``, ``crd_ret_cells``
      - in
      - 3, 3 x PORT_W, 3 x PRIO_W, 3 x 8
-     - TX FIFO credit returns (not built yet, ignored)
+     - TX FIFO credit returns, cells 0 to 255
    * - ``rx_tvalid``, ``rx_tdata``, ``rx_tkeep``, ``rx_tlast``
      - in
      - 1, 64, 8, 1
-     - AXI4-Stream of MAC Control frames (not built yet)
+     - AXI4-Stream of MAC Control frames
    * - ``rx_tuser``
      - in
      - PORT_W + 1
@@ -167,7 +172,7 @@ Every lane is independent, and all three lanes may be valid in every clock.
    * - ``rx_tready``
      - out
      - 1
-     - held low until the receive parser is built
+     - equal to ``ready``
    * - ``pfc_req_valid``
      - out
      - NUM_PORTS
@@ -185,10 +190,14 @@ Every lane is independent, and all three lanes may be valid in every clock.
      - NUM_PORTS x NUM_PRIOS x 16
      - time of each class in quanta, class *i* of port *p* at
        ``[(p*NUM_PRIOS+i)*16 +: 16]``
-   * - ``egr_eligible``, ``egr_flush``
+   * - ``egr_eligible``
      - out
-     - NUM_QUEUES each
-     - per egress queue (not built yet, held low)
+     - NUM_QUEUES
+     - the queue may transmit
+   * - ``egr_flush``
+     - out
+     - NUM_QUEUES
+     - the queue's packets must leave as discard releases
 
 .. list-table:: APB4 slave and status
    :header-rows: 1
@@ -253,6 +262,27 @@ Every lane is independent, and all three lanes may be valid in every clock.
    * - reason
      - 5
      - lossless PG over headroom and global headroom
+   * - receive mode
+     - 0, 1, 2, 3
+     - off, PAUSE, PFC, off
+   * - reject reason
+     - 1
+     - bad-frame flag
+   * - reject reason
+     - 2
+     - length other than 60 bytes
+   * - reject reason
+     - 3
+     - destination address other than 01-80-C2-00-00-01
+   * - reject reason
+     - 4
+     - EtherType other than 0x8808
+   * - reject reason
+     - 5
+     - opcode other than 0x0101 (PFC) and 0x0001 (PAUSE)
+   * - reject reason
+     - 6
+     - opcode not taken by the port's receive mode, or port disabled
 
 Processing order
 ----------------
@@ -489,20 +519,195 @@ PauseTime must be 2 or more.
 A PG that a commit makes lossy while in XOFF leaves XOFF without an owed XON,
 so its partner's pause runs out by the partner's timer.
 
-Port quantum tick
------------------
+Quantum tick
+------------
 
-Each port has a phase accumulator with 24 fraction bits.
-Every clock it adds the port's quanta per clock, chosen by the port mode
+PFC times are in quanta of 512 bit times, so a quantum lasts a different
+number of clocks at each port speed.
+The port mode sets one speed for every port, and one phase accumulator with
+24 fraction bits serves them all.
+In every clock *c* it adds Q(c), the quanta per clock of the port mode at *c*
 (QPC_50G in 16 x 50G and in mode 3, QPC_100G in 8 x 100G, QPC_400G in
-2 x 400G), keeps the
-fraction, and yields the integer part, 0 to 3 quanta, to the port's timers.
-The accumulators are zero after reset and start adding in the first clock
-with ``ready`` high.
+2 x 400G).
+The integer part of the sum is the *yield* y(c), 0 to 3 quanta, which the
+refresh counters and the pause timers use at *c*, and the fraction is the
+*phase* φ(c + 1).
+The phase is zero after reset and starts adding in the first clock with
+``ready`` high.
 The yield is held at 3, so QPC values of 3.0 quanta (0x3000000) or more are
 not supported.
 The reset values 0x341556, 0x682AAB and 0x1A0AAAB are 625/3072, 1250/3072
 and 5000/3072 quanta per clock at 480 MHz, scaled by 2^24 and rounded up.
+
+PFC receive
+-----------
+
+The MACs hand up the MAC Control frames they receive on one AXI4-Stream.
+``rx_tready`` equals ``ready``, so a beat is taken in every clock in which
+``rx_tvalid`` and ``ready`` are high.
+A frame is the sequence of beats up to and including the beat with
+``rx_tlast``, and frames follow each other with no gap and are never
+interleaved.
+The first beat taken after ``ready`` rises starts a frame.
+
+Byte *i* of a frame is ``rx_tdata[8*(i mod 8) +: 8]`` of its beat *i* / 8,
+whatever ``rx_tkeep`` says.
+The frame's length L is the number of ``rx_tkeep`` bits set over all its
+beats, and the MAC has removed the FCS, so a MAC Control frame has L = 60.
+The receiving port is ``rx_tuser[PORT_W-1:0]`` of the first beat, and the
+frame is bad when the top bit of ``rx_tuser`` is set on any of its beats.
+
+The checks below run in order on a frame whose last beat is taken at clock
+*f*, and the first that applies rejects it with its reason:
+
+1. the frame is bad;
+2. L is not 60;
+3. bytes 0 to 5 are not 01-80-C2-00-00-01;
+4. bytes 12 and 13 are not 0x88 and 0x08;
+5. the opcode, bytes 14 (high) and 15, is neither 0x0101 nor 0x0001;
+6. the port is not enabled at *f*, or its receive mode at *f* does not take
+   the opcode (PFC mode takes 0x0101, PAUSE mode takes 0x0001, modes 0 and 3
+   take neither).
+
+A frame that passes every check is *accepted*.
+The frame *acts* at clock *a* = *f* + 1, whether accepted or rejected, and a
+rejected frame changes no timer.
+An accepted PFC frame carries the class-enable vector in byte 17 (bit *i* for
+priority *i*, byte 16 is ignored) and the time of priority *i* in bytes
+18 + 2i (high) and 19 + 2i.
+It loads the timer of every priority whose enable bit is set with that
+priority's time, and leaves the other timers alone, so a nonzero time on a
+disabled class is ignored.
+An accepted PAUSE frame carries one time in bytes 16 (high) and 17 and loads
+it into all the timers of its port.
+Bits and times of priorities at or above ``NUM_PRIOS`` are ignored.
+
+Each egress queue has a pause timer with a run flag, a signed remaining count
+in quanta and a load phase p0.
+A load of time T at clock *a* sets, at *a* + 1, the run flag when T is not
+zero (a time of zero releases the pause at once), the count to T - y(a), and
+p0 to φ(a).
+In every other clock *c* a running timer *expires* when its count is below
+zero, or is zero with φ(c) >= p0.
+An expiring timer clears its run flag at *c* + 1, and a running timer that
+does not expire subtracts y(c) from its count.
+A load wins over an expiry in the same clock.
+The queue is *paused* at *c* when its timer runs and does not expire at *c*.
+Timers run on every port, enabled or not, and keep running through changes
+of the receive mode.
+
+The rule makes the pause exact to the quantum: with Q constant, a time T
+loaded at *a* expires at the first clock *c* with (c - a) x Q >= T.
+A frame whose last beat is taken at *f* therefore pauses its classes in
+``egr_eligible`` from *f* + 3, and the first clock at which such a class can
+be eligible again is *f* + 2 + ceil(T / Q).
+With the reset QPC values this is within one clock of the ideal
+*f* + 2 + T x 3072/625 at 50G, T x 3072/1250 at 100G and T x 3072/5000 at
+400G, for every arrival phase and every T up to 65,535.
+
+Every frame counts in the statistics of its port, and a rejected frame latches
+the rejected-frame interrupt cause.
+
+Egress credits and eligibility
+------------------------------
+
+Each egress port's MAC has a TX FIFO, whose space is split into a reserved
+credit R for each traffic class and a shared credit S\ :sub:`p` for the
+port, both in cells.
+Each queue *q* keeps its reserved use U\ :sub:`r` (0 to R) and its borrow B
+from the shared credit, and each port keeps its shared use U\ :sub:`s`.
+All are zero after reset.
+
+A *consumption* is a release presented at *c* with a length of 1 to 63 cells
+that is not a discard, on its egress queue (``rel_req_eg_port``,
+``rel_req_tc``).
+A *return* is a credit-return lane presented at *c*, on its port and traffic
+class, and is applied at *c* + 1.
+In the update of clock *c*, every queue *q* of a port that is enabled at *c*
+takes RET, the sum of the returns applied at *c*, and CON, the sum of the
+consumptions presented at *c*, and:
+
+1. repays its own borrow first, x = min(RET, B), then its reserved use,
+   y = min(RET - x, U\ :sub:`r`), and RET - x - y > 0 is a return underflow;
+2. consumes from the reserved credit first, r = min(CON, max(0, R - U'\ :sub:`r`)),
+   where U'\ :sub:`r` = U\ :sub:`r` - y, and wants to borrow w = CON - r;
+3. sets U\ :sub:`r` to U'\ :sub:`r` + r and B to min(S\ :sub:`p`, B - x + w).
+
+The port sets U\ :sub:`s` to min(S\ :sub:`p`, max(0, U\ :sub:`s` - X) + W),
+where X and W are the sums of x and w over its queues, and
+max(0, U\ :sub:`s` - X) + W > S\ :sub:`p` is a credit overrun.
+A return underflow or a credit overrun in the update of clock *c* is a credit
+error event at *c* + 1.
+Lanes on one queue in one clock add up, so their order does not matter.
+While a port is disabled its U\ :sub:`r`, B and U\ :sub:`s` are held at zero,
+and its consumptions and returns are ignored with no error.
+The MAC's TX FIFO of a port must be empty, with no return outstanding, before
+the port is enabled again, and R and S\ :sub:`p` should change only while the
+port is disabled.
+
+The outputs at *c* + 1 follow from clock *c* and from the credits after the
+update of clock *c*:
+
+* ``egr_eligible`` of queue *q* on port *p* is high when *p* is enabled at *c*,
+  *q* is not paused at *c* or is recovering (see PFC watchdog), and either
+  R - U\ :sub:`r` >= RsvThreshold or S\ :sub:`p` - U\ :sub:`s` >= ShrThreshold;
+* ``egr_flush`` of *q* is high when its depth in C(c) is not zero and either
+  *p* is not enabled at *c*, or *q* is recovering at *c* in drop mode.
+
+Both are low while ``ready`` is low and in the first clock with ``ready``
+high.
+A queue whose port is disabled, by PORT_ENABLE or by the port mode, is
+therefore never eligible and is flushed until it is empty.
+Releases are processed on every port, so the flushed cells leave by discard
+releases and their PGs drain.
+
+The scheduler's part of the contract is this:
+
+* a release that is not a discard is issued for queue *q* at clock *c* only
+  when ``egr_eligible`` of *q* is high at *c*, and
+* while ``egr_flush`` of *q* is high, its packets leave as discard releases,
+  which consume no credit.
+
+With RsvThreshold and ShrThreshold at least 189 cells (three releases of 63
+cells, their reset value), a scheduler that keeps the contract never
+overruns a credit, because the vector at *c* already accounts for every
+release before *c*, and at most three releases of 63 cells can be issued in
+*c*.
+
+PFC watchdog
+------------
+
+The watchdog recovers a traffic class that the link partner keeps paused
+while its queue holds cells.
+It counts on a coarse tick.
+A tick counter k, zero after reset, gives a tick at every clock with k = 0
+and ``ready`` high, and then loads max(WD_TICK, 1) - 1; at other clocks it
+counts down by one.
+
+Each queue *q* of port *p* has a watch count *n* and a recovery count *m*,
+both zero after reset.
+The queue is *stalled* at *c* when *p* is enabled, the watchdog is enabled,
+*q* is paused at *c* and its depth in C(c) is not zero.
+The queue is *recovering* at *c* when *m* > 0.
+From clock *c* to *c* + 1:
+
+* when *p* is not enabled or the watchdog is disabled, *n* and *m* become
+  zero;
+* otherwise, when *q* is recovering, *n* becomes zero and *m* counts down by
+  one at a tick;
+* otherwise, when *q* is not stalled, *n* becomes zero;
+* otherwise, at a tick, *n* + 1 >= WD_LIMIT is a *storm* at *c*: *n* becomes
+  zero and *m* loads WD_RESTORE, and below the limit *n* counts up by one.
+
+A recovering queue ignores its pause in ``egr_eligible``, and in drop mode it
+is also flushed while its queue holds cells.
+Its timer keeps running and still takes frames, so a queue that is still
+paused when recovery ends is watched again from zero.
+A WD_RESTORE of zero reports storms with no recovery.
+A storm at *c* is a watchdog storm event at *c* + 1, which counts in the
+storm statistic of its port and latches the watchdog interrupt cause.
+The ingress PGs of the flushed cells keep their charge until the discard
+releases arrive.
 
 Registers
 ---------
@@ -516,15 +721,16 @@ A read returns the value of the first access clock.
 Fields narrower than 32 bits read zero in the unused bits, which ignore
 writes.
 ``pstrb`` selects the bytes written.
-In COMMIT and INT_STATUS, and in the index byte of WM_CLEAR, a byte that is
-not written counts as zero.
+In COMMIT, INT_STATUS and STAT_CLEAR, and in the index byte of WM_CLEAR, a
+byte that is not written counts as zero.
 
 A transfer ends with ``pslverr`` set and changes nothing when its address is
 not in the map, or when it writes a read-only register.
 A read of a write-only register returns zero without an error, and a read
 that ends with ``pslverr`` returns zero.
 The map has room for at most 16 ports and 8 priorities, and PORT_ENABLE,
-COMMIT and WM_CLEAR use only the bits of the configured ports and indices.
+COMMIT, RX_MODE and WM_CLEAR use only the bits of the configured ports and
+indices.
 
 Per-port shadow banks
 ~~~~~~~~~~~~~~~~~~~~~
@@ -610,7 +816,8 @@ whatever the sets.
      - INT_STATUS
      - W1C
      - 0
-     - [0] lossless drop, [1] release underflow
+     - [0] lossless drop, [1] release underflow, [2] credit error,
+       [3] watchdog storm, [4] rejected frame
    * - 0x0044
      - INT_ENABLE
      - RW
@@ -622,15 +829,158 @@ whatever the sets.
      - 0
      - [2:0] kind (0 PG headroom, 1 queue, 2 pool, 3 global headroom,
        4 total, 7 all), [15:8] index within the kind
+   * - 0x004C
+     - STAT_CLEAR
+     - WO
+     - 0
+     - [0] clears every statistic
+   * - 0x0050
+     - RX_MODE
+     - RW
+     - 0xAAAAAAAA
+     - [2p+1:2p] receive mode of port p
+   * - 0x0054
+     - CRD_RSV_SIZE
+     - RW
+     - 256
+     - [11:0] reserved credit R of every queue, in cells
+   * - 0x0058
+     - ELIG_RSV_THR
+     - RW
+     - 189
+     - [11:0] RsvThreshold in cells
+   * - 0x005C
+     - ELIG_SHR_THR
+     - RW
+     - 189
+     - [11:0] ShrThreshold in cells
+   * - 0x0060
+     - WD_CFG
+     - RW
+     - 0
+     - [0] watchdog enable, [1] drop mode
+   * - 0x0064
+     - WD_TICK
+     - RW
+     - 480
+     - [15:0] clocks per watchdog tick
+   * - 0x0068
+     - WD_LIMIT
+     - RW
+     - 200
+     - [15:0] ticks stalled before a storm
+   * - 0x006C
+     - WD_RESTORE
+     - RW
+     - 200
+     - [15:0] ticks of recovery
    * - 0x0080 + 4p
      - PFC_STATE p
      - RO
      - 0
      - [7:0] XOFF state, [15:8] XON-owed, of the PGs of port p
+   * - 0x00C0 + 4p
+     - CRD_SHR_SIZE p
+     - RW
+     - 1024
+     - [11:0] shared credit S\ :sub:`p` of port p, in cells
+   * - 0x0100 + 4p
+     - PAUSE_STATE p
+     - RO
+     - 0
+     - [7:0] paused, [15:8] recovering, of the queues of port p
+   * - 0x0140 + 4p
+     - CRD_SHR_USED p
+     - RO
+     - 0
+     - [11:0] U\ :sub:`s` of port p
+   * - 0x0200 + 4q
+     - CRD_USED q
+     - RO
+     - 0
+     - [11:0] U\ :sub:`r`, [27:16] B, of queue q
 
-An interrupt cause is latched in the clock after the response that raises it,
-and an INT_STATUS write of one clears it unless it is raised again in the
-same clock.
+A status register read returns the state of the first access clock.
+
+Interrupts
+~~~~~~~~~~
+
+Each cause of INT_STATUS is latched at the end of the clock of its event, so
+it reads as set from the next clock, and ``irq`` is high in every clock in
+which a latched cause is enabled in INT_ENABLE.
+An INT_STATUS write of one at clock *w* clears a cause unless an event at *w*
+raises it again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause
+     - event clock
+   * - 0
+     - lossless drop
+     - the response of a lossless PG's drop with reason 3 or 5
+   * - 1
+     - release underflow
+     - a release response with ``rel_rsp_uflow``
+   * - 2
+     - credit error
+     - *c* + 1 for a return underflow or overrun in the update of *c*
+   * - 3
+     - watchdog storm
+     - *c* + 1 for a storm at *c*
+   * - 4
+     - rejected frame
+     - the clock at which a rejected frame acts, *f* + 1
+
+Statistics
+~~~~~~~~~~
+
+Statistics are 32-bit counters of events, which wrap from 0xFFFFFFFF to zero.
+An event at clock *e* counts from clock *e* + 2, so a read whose first access
+clock is *c* returns the events at clocks up to *c* - 2.
+Several events of one clock on one counter all count.
+A statistic is read and write: a write at clock *w* loads the bytes that
+``pstrb`` selects, keeps the others, and the statistic then adds the events
+at clocks from *w* - 1 on.
+A write of one to STAT_CLEAR at *w* clears every statistic in the same way.
+A frame counts at the clock at which it acts.
+
+.. list-table:: Statistics, read and write
+   :header-rows: 1
+
+   * - address
+     - name
+     - counts
+   * - 0xA000 + 4 x pg
+     - DROP_PG
+     - admission responses with ``adm_rsp_admit`` low, on the request's PG
+   * - 0xA200 + 4 x q
+     - ECN_MARK
+     - release responses with ``rel_rsp_ce`` high, on the release's queue
+   * - 0xA400 + 4p
+     - PFC_TX
+     - frames taken by the MAC of port p
+   * - 0xA440 + 4p
+     - PFC_RX
+     - accepted PFC frames received on port p
+   * - 0xA480 + 4p
+     - PAUSE_RX
+     - accepted PAUSE frames received on port p
+   * - 0xA4C0 + 4p
+     - RX_REJECT
+     - rejected frames received on port p
+   * - 0xA500 + 4p
+     - WD_STORM
+     - storms of the queues of port p
+   * - 0xA540 + 4r
+     - DROP_REASON r
+     - admission drops with reason r, r = 1 to 5
+   * - 0xA560 + 4r
+     - REJECT_REASON r
+     - rejected frames with reason r, r = 1 to 6
+
+DROP_REASON 0 and REJECT_REASON 0 are not mapped.
 
 .. list-table:: Per-PG thresholds, port p, priority i
    :header-rows: 1
@@ -717,7 +1067,8 @@ mapped.
      - TOTAL_WM
      - [15:0] peak total
 
-Addresses of PGs, queues and ports beyond the configured size are not mapped.
+Addresses of PGs, queues and ports beyond the configured size are not mapped,
+here and in every other table.
 
 ECN marking
 -----------
@@ -819,37 +1170,24 @@ Where requests meet
    * - a port disabled with a request pending
      - one port
      - the request falls, XOFF PGs keep send-XOFF
+   * - a frame's load and an expiry
+     - one pause timer
+     - the load wins, and a time of zero releases the pause at *a* + 1
+   * - returns and consumptions of one clock
+     - one queue or port
+     - the lanes add up, returns are applied first, then consumptions
+   * - recovery and a new frame
+     - one queue
+     - the timer loads, and the pause is ignored until recovery ends
+   * - a port disabled with cells queued
+     - one egress port
+     - not eligible, flushed until each queue is empty, credits held at zero
+   * - a statistic write or clear and an event
+     - one statistic
+     - events from the clock before the write on count
+   * - an INT_STATUS clear and an event
+     - one cause
+     - the event wins
    * - APB accesses
      - one register
      - one transfer at a time, in order
-
-Rules for parts not yet built
------------------------------
-
-These rules are settled now so that the units built later keep them.
-
-Egress indexing
-  Received pause, TX FIFO credits, eligibility, flush bits and the PFC
-  watchdog are indexed by egress port and traffic class.
-  The traffic class is the egress priority, and a PFC frame received on a
-  port pauses the traffic classes of its class-enable vector.
-  The priority field of a release selects only its ingress PG.
-
-Eligibility thresholds
-  Each priority's reserved credit is compared with a reserved threshold that
-  covers what the scheduler can issue to that priority before the vector
-  reflects it.
-  The port's shared credit is compared with a separate shared threshold that
-  covers what it can issue to the whole port in that time.
-
-Credits of a disabled port
-  While an egress port is disabled its used credit is held at zero, and its
-  consumption and returns are ignored.
-  The MAC's TX FIFO of the port must be empty, with no return outstanding,
-  before the port is enabled again.
-
-Received pause
-  A frame acts only after its last beat and only when good.
-  The pause timers run on the port quantum tick and expire when the remaining
-  count is below zero, or is zero with the phase at or above the phase at
-  load.

@@ -39,6 +39,10 @@ All state is in flops.
      - fractional quantum tick, one for every port
    * - ``slb_pfctx``
      - PG hysteresis and per-port PFC request channels
+   * - ``slb_pfcrx``
+     - MAC Control frame parser and the pause timer of every egress queue
+   * - ``slb_egr``
+     - TX FIFO credits, eligibility and flush vectors, PFC watchdog
 
 Pipeline timing
 ---------------
@@ -120,6 +124,23 @@ Lane fields are packed by lane, as at the top-level ports.
        is already masked by the port mode
    * - ``tick_yield``, ``tick_phase``
      - quanta yielded by the block's accumulator in c, and its phase
+   * - ``pfcrx_paused``
+     - one bit per egress queue: the queue is paused at c
+   * - ``pfcrx_evt_*`` (valid, port, reason, pause)
+     - the frame that acts at c, whose last beat was taken at c - 1;
+       reason 0 for an accepted frame, and ``pause`` set for an accepted
+       PAUSE frame
+   * - ``egr_evt_crd_err``
+     - a return underflow or credit overrun in the update of c - 1
+   * - ``egr_evt_storm``
+     - one bit per egress queue: a storm at c - 1
+   * - ``egr_rsv_used``, ``egr_borrow``, ``egr_shr_used``, ``egr_recover``
+     - the credits and recovery state at c, for status reads
+
+``slb_egr`` takes the release and credit-return lanes from the top-level
+ports, and ``slb_csr`` takes the admission and release ports and the PFC
+request handshakes for its statistics, each gated by ``ready`` inside the
+unit.
 
 Both pipelines forward from the commit buses.
 Group t - 2 is on the bus at t + 1 and group t - 3 was on it at t, so the

@@ -32,6 +32,16 @@ module slb_csr (
   cfg_qpc_50g,
   cfg_qpc_100g,
   cfg_qpc_400g,
+  cfg_rx_mode,
+  cfg_crd_rsv_size,
+  cfg_crd_shr_size,
+  cfg_elig_rsv_thr,
+  cfg_elig_shr_thr,
+  cfg_wd_en,
+  cfg_wd_drop,
+  cfg_wd_tick,
+  cfg_wd_limit,
+  cfg_wd_restore,
   cnt_pg_min,
   cnt_pg_shared,
   cnt_pg_hdrm,
@@ -54,6 +64,29 @@ module slb_csr (
   adm_evt_lossless_drop,
   rel_rsp_valid,
   rel_rsp_uflow,
+  adm_req_valid,
+  adm_req_in_port,
+  adm_req_prio,
+  adm_rsp_valid,
+  adm_rsp_admit,
+  adm_rsp_reason,
+  rel_req_valid,
+  rel_req_eg_port,
+  rel_req_tc,
+  rel_rsp_ce,
+  pfc_req_valid,
+  pfc_req_ready,
+  pfcrx_evt_valid,
+  pfcrx_evt_port,
+  pfcrx_evt_reason,
+  pfcrx_evt_pause,
+  pfcrx_paused,
+  egr_evt_crd_err,
+  egr_evt_storm,
+  egr_rsv_used,
+  egr_borrow,
+  egr_shr_used,
+  egr_recover,
   irq
 );
   parameter NUM_PORTS = 16;
@@ -123,9 +156,6 @@ module slb_csr (
   localparam WM_INDEX_LSB = 8;
   localparam WM_INDEX_W = 8;
   localparam WR_W = QPC_W;
-  localparam INT_W = 2;
-  localparam INT_LOSSLESS_DROP = 0;
-  localparam INT_REL_UFLOW = 1;
 
   // reset values
   localparam [APB_DATA_W-1:0] ID_VALUE = 32'h534C_4201;
@@ -185,6 +215,16 @@ module slb_csr (
   output wire [QPC_W-1:0] cfg_qpc_50g;
   output wire [QPC_W-1:0] cfg_qpc_100g;
   output wire [QPC_W-1:0] cfg_qpc_400g;
+  output wire [NUM_PORTS*RX_MODE_W-1:0] cfg_rx_mode;
+  output wire [CRD_W-1:0] cfg_crd_rsv_size;
+  output wire [NUM_PORTS*CRD_W-1:0] cfg_crd_shr_size;
+  output wire [CRD_W-1:0] cfg_elig_rsv_thr;
+  output wire [CRD_W-1:0] cfg_elig_shr_thr;
+  output wire cfg_wd_en;
+  output wire cfg_wd_drop;
+  output wire [WD_W-1:0] cfg_wd_tick;
+  output wire [WD_W-1:0] cfg_wd_limit;
+  output wire [WD_W-1:0] cfg_wd_restore;
 
   // counter file
   input wire [NUM_PGS*CNT_W-1:0] cnt_pg_min;
@@ -214,6 +254,45 @@ module slb_csr (
   input wire [NUM_LANES-1:0] rel_rsp_valid;
   input wire [NUM_LANES-1:0] rel_rsp_uflow;
   output wire irq;
+
+  // statistics sources
+  input wire [NUM_LANES-1:0] adm_req_valid;
+  input wire [NUM_LANES*PORT_W-1:0] adm_req_in_port;
+  input wire [NUM_LANES*PRIO_W-1:0] adm_req_prio;
+  input wire [NUM_LANES-1:0] adm_rsp_valid;
+  input wire [NUM_LANES-1:0] adm_rsp_admit;
+  input wire [NUM_LANES*REASON_W-1:0] adm_rsp_reason;
+  input wire [NUM_LANES-1:0] rel_req_valid;
+  input wire [NUM_LANES*PORT_W-1:0] rel_req_eg_port;
+  input wire [NUM_LANES*PRIO_W-1:0] rel_req_tc;
+  input wire [NUM_LANES-1:0] rel_rsp_ce;
+  input wire [NUM_PORTS-1:0] pfc_req_valid;
+  input wire [NUM_PORTS-1:0] pfc_req_ready;
+
+  // pfc receive and egress events and status
+  input wire pfcrx_evt_valid;
+  input wire [PORT_W-1:0] pfcrx_evt_port;
+  input wire [RX_REASON_W-1:0] pfcrx_evt_reason;
+  input wire pfcrx_evt_pause;
+  input wire [NUM_QUEUES-1:0] pfcrx_paused;
+  input wire egr_evt_crd_err;
+  input wire [NUM_QUEUES-1:0] egr_evt_storm;
+  input wire [NUM_QUEUES*CRD_W-1:0] egr_rsv_used;
+  input wire [NUM_QUEUES*CRD_W-1:0] egr_borrow;
+  input wire [NUM_PORTS*CRD_W-1:0] egr_shr_used;
+  input wire [NUM_QUEUES-1:0] egr_recover;
+
+  // receive, credit and watchdog settings are not writable yet
+  assign cfg_rx_mode = {NUM_PORTS{RX_MODE_PFC}};
+  assign cfg_crd_rsv_size = CRD_RSV_RESET[CRD_W-1:0];
+  assign cfg_crd_shr_size = {NUM_PORTS{CRD_SHR_RESET[CRD_W-1:0]}};
+  assign cfg_elig_rsv_thr = ELIG_THR_RESET[CRD_W-1:0];
+  assign cfg_elig_shr_thr = ELIG_THR_RESET[CRD_W-1:0];
+  assign cfg_wd_en = 1'b0;
+  assign cfg_wd_drop = 1'b0;
+  assign cfg_wd_tick = WD_TICK_RESET[WD_W-1:0];
+  assign cfg_wd_limit = WD_LIMIT_RESET[WD_W-1:0];
+  assign cfg_wd_restore = WD_RESTORE_RESET[WD_W-1:0];
 
   integer lane;
 

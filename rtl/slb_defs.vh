@@ -68,6 +68,57 @@ localparam RX_DATA_W = 64;
 localparam RX_KEEP_W = 8;
 localparam RX_USER_W = PORT_W + 1;
 
+// mac control frames, fcs removed
+localparam RX_FRAME_BYTES = 60;
+localparam [47:0] MAC_CTRL_DA = 48'h0180_C200_0001;
+localparam [15:0] MAC_CTRL_ETHERTYPE = 16'h8808;
+localparam [15:0] OPCODE_PFC = 16'h0101;
+localparam [15:0] OPCODE_PAUSE = 16'h0001;
+
+// receive modes
+localparam RX_MODE_W = 2;
+localparam RX_MODE_OFF = 2'd0;
+localparam RX_MODE_PAUSE = 2'd1;
+localparam RX_MODE_PFC = 2'd2;
+
+// frame reject reasons
+localparam RX_REASON_W = 3;
+localparam RX_REASON_NONE = 3'd0;
+localparam RX_REASON_BAD = 3'd1;
+localparam RX_REASON_LENGTH = 3'd2;
+localparam RX_REASON_DA = 3'd3;
+localparam RX_REASON_ETHERTYPE = 3'd4;
+localparam RX_REASON_OPCODE = 3'd5;
+localparam RX_REASON_MODE = 3'd6;
+localparam RX_REASONS = 6;
+
+// pause timers, signed remaining quanta
+localparam TIMER_W = TIME_W + 2;
+
+// tx fifo credits in cells
+localparam CRD_W = 12;
+localparam CRD_RSV_RESET = 256;
+localparam CRD_SHR_RESET = 1024;
+localparam ELIG_THR_RESET = 189;
+
+// pfc watchdog
+localparam WD_W = 16;
+localparam WD_TICK_RESET = 480;
+localparam WD_LIMIT_RESET = 200;
+localparam WD_RESTORE_RESET = 200;
+
+// statistics
+localparam STAT_W = 32;
+localparam DROP_REASONS = 5;
+
+// interrupt causes
+localparam INT_W = 5;
+localparam INT_LOSSLESS_DROP = 0;
+localparam INT_REL_UFLOW = 1;
+localparam INT_CRD_ERR = 2;
+localparam INT_WD_STORM = 3;
+localparam INT_RX_REJECT = 4;
+
 // apb
 localparam APB_ADDR_W = 16;
 localparam APB_DATA_W = 32;

@@ -3,9 +3,15 @@
 // every module includes the whole constant set and reads only its own part
 lint_off -rule UNUSEDPARAM -file "*slb_defs.vh" -match "*"
 
-// credit returns are read by the egress credit unit, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*slb_top.v" -match "Signal is not used: 'crd_ret_*'"
+// the bodies of the pfc receive parser and the egress credit unit are not written yet
+lint_off -rule UNUSEDSIGNAL -file "*slb_pfcrx.v" -match "*"
+lint_off -rule UNUSEDSIGNAL -file "*slb_egr.v" -match "*"
 
-// the mac control stream and the tick phase feed the pfc receive parser, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*slb_top.v" -match "Signal is not used: 'rx_t*'"
-lint_off -rule UNUSEDSIGNAL -file "*slb_top.v" -match "Signal is not used: 'tick_phase'"
+// statistics and the receive, credit and watchdog registers are not written yet
+lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'adm_req_*'"
+lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'adm_rsp_*'"
+lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'rel_req_*'"
+lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'rel_rsp_ce'"
+lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'pfc_req_*'"
+lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'pfcrx_*'"
+lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'egr_*'"

@@ -17,5 +17,7 @@ rtl/slb_ecn.v
 rtl/slb_ecn_csa.v
 rtl/slb_cnt.v
 rtl/slb_qtick.v
+rtl/slb_pfcrx.v
+rtl/slb_egr.v
 rtl/slb_pfctx.v
 rtl/slb_top.v

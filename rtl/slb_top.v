@@ -146,6 +146,16 @@ module slb_top (
   wire [QPC_W-1:0] cfg_qpc_50g;
   wire [QPC_W-1:0] cfg_qpc_100g;
   wire [QPC_W-1:0] cfg_qpc_400g;
+  wire [NUM_PORTS*RX_MODE_W-1:0] cfg_rx_mode;
+  wire [CRD_W-1:0] cfg_crd_rsv_size;
+  wire [NUM_PORTS*CRD_W-1:0] cfg_crd_shr_size;
+  wire [CRD_W-1:0] cfg_elig_rsv_thr;
+  wire [CRD_W-1:0] cfg_elig_shr_thr;
+  wire cfg_wd_en;
+  wire cfg_wd_drop;
+  wire [WD_W-1:0] cfg_wd_tick;
+  wire [WD_W-1:0] cfg_wd_limit;
+  wire [WD_W-1:0] cfg_wd_restore;
 
   // counter file
   wire [NUM_PGS*CNT_W-1:0] cnt_pg_min;
@@ -208,10 +218,20 @@ module slb_top (
   wire [NUM_PGS-1:0] pfctx_pg_xoff;
   wire [NUM_PGS-1:0] pfctx_pg_owed;
 
-  // units not built yet drive their outputs inactive
-  assign rx_tready = 1'b0;
-  assign egr_eligible = {NUM_QUEUES{1'b0}};
-  assign egr_flush = {NUM_QUEUES{1'b0}};
+  // pfc receive
+  wire [NUM_QUEUES-1:0] pfcrx_paused;
+  wire pfcrx_evt_valid;
+  wire [PORT_W-1:0] pfcrx_evt_port;
+  wire [RX_REASON_W-1:0] pfcrx_evt_reason;
+  wire pfcrx_evt_pause;
+
+  // egress credits and watchdog
+  wire egr_evt_crd_err;
+  wire [NUM_QUEUES-1:0] egr_evt_storm;
+  wire [NUM_QUEUES*CRD_W-1:0] egr_rsv_used;
+  wire [NUM_QUEUES*CRD_W-1:0] egr_borrow;
+  wire [NUM_PORTS*CRD_W-1:0] egr_shr_used;
+  wire [NUM_QUEUES-1:0] egr_recover;
 
   slb_rst_sync u_rst_sync (
     .clk(clk),
@@ -257,6 +277,16 @@ module slb_top (
     .cfg_qpc_50g(cfg_qpc_50g),
     .cfg_qpc_100g(cfg_qpc_100g),
     .cfg_qpc_400g(cfg_qpc_400g),
+    .cfg_rx_mode(cfg_rx_mode),
+    .cfg_crd_rsv_size(cfg_crd_rsv_size),
+    .cfg_crd_shr_size(cfg_crd_shr_size),
+    .cfg_elig_rsv_thr(cfg_elig_rsv_thr),
+    .cfg_elig_shr_thr(cfg_elig_shr_thr),
+    .cfg_wd_en(cfg_wd_en),
+    .cfg_wd_drop(cfg_wd_drop),
+    .cfg_wd_tick(cfg_wd_tick),
+    .cfg_wd_limit(cfg_wd_limit),
+    .cfg_wd_restore(cfg_wd_restore),
     .cnt_pg_min(cnt_pg_min),
     .cnt_pg_shared(cnt_pg_shared),
     .cnt_pg_hdrm(cnt_pg_hdrm),
@@ -279,6 +309,29 @@ module slb_top (
     .adm_evt_lossless_drop(adm_evt_lossless_drop),
     .rel_rsp_valid(rel_rsp_valid),
     .rel_rsp_uflow(rel_rsp_uflow),
+    .adm_req_valid(adm_req_valid),
+    .adm_req_in_port(adm_req_in_port),
+    .adm_req_prio(adm_req_prio),
+    .adm_rsp_valid(adm_rsp_valid),
+    .adm_rsp_admit(adm_rsp_admit),
+    .adm_rsp_reason(adm_rsp_reason),
+    .rel_req_valid(rel_req_valid),
+    .rel_req_eg_port(rel_req_eg_port),
+    .rel_req_tc(rel_req_tc),
+    .rel_rsp_ce(rel_rsp_ce),
+    .pfc_req_valid(pfc_req_valid),
+    .pfc_req_ready(pfc_req_ready),
+    .pfcrx_evt_valid(pfcrx_evt_valid),
+    .pfcrx_evt_port(pfcrx_evt_port),
+    .pfcrx_evt_reason(pfcrx_evt_reason),
+    .pfcrx_evt_pause(pfcrx_evt_pause),
+    .pfcrx_paused(pfcrx_paused),
+    .egr_evt_crd_err(egr_evt_crd_err),
+    .egr_evt_storm(egr_evt_storm),
+    .egr_rsv_used(egr_rsv_used),
+    .egr_borrow(egr_borrow),
+    .egr_shr_used(egr_shr_used),
+    .egr_recover(egr_recover),
     .irq(irq)
   );
 
@@ -493,6 +546,68 @@ module slb_top (
     .pfc_req_time(pfc_req_time),
     .pg_xoff(pfctx_pg_xoff),
     .pg_owed(pfctx_pg_owed)
+  );
+
+  slb_pfcrx #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS)
+  ) u_pfcrx (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .ready(ready),
+    .rx_tvalid(rx_tvalid),
+    .rx_tready(rx_tready),
+    .rx_tdata(rx_tdata),
+    .rx_tkeep(rx_tkeep),
+    .rx_tlast(rx_tlast),
+    .rx_tuser(rx_tuser),
+    .cfg_port_en(cfg_port_en),
+    .cfg_rx_mode(cfg_rx_mode),
+    .tick_yield(tick_yield),
+    .tick_phase(tick_phase),
+    .paused(pfcrx_paused),
+    .evt_valid(pfcrx_evt_valid),
+    .evt_port(pfcrx_evt_port),
+    .evt_reason(pfcrx_evt_reason),
+    .evt_pause(pfcrx_evt_pause)
+  );
+
+  slb_egr #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS)
+  ) u_egr (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .ready(ready),
+    .rel_req_valid(rel_req_valid),
+    .rel_req_eg_port(rel_req_eg_port),
+    .rel_req_tc(rel_req_tc),
+    .rel_req_cells(rel_req_cells),
+    .rel_req_discard(rel_req_discard),
+    .crd_ret_valid(crd_ret_valid),
+    .crd_ret_port(crd_ret_port),
+    .crd_ret_tc(crd_ret_tc),
+    .crd_ret_cells(crd_ret_cells),
+    .rx_paused(pfcrx_paused),
+    .cnt_q_depth(cnt_q_depth),
+    .cfg_port_en(cfg_port_en),
+    .cfg_crd_rsv_size(cfg_crd_rsv_size),
+    .cfg_crd_shr_size(cfg_crd_shr_size),
+    .cfg_elig_rsv_thr(cfg_elig_rsv_thr),
+    .cfg_elig_shr_thr(cfg_elig_shr_thr),
+    .cfg_wd_en(cfg_wd_en),
+    .cfg_wd_drop(cfg_wd_drop),
+    .cfg_wd_tick(cfg_wd_tick),
+    .cfg_wd_limit(cfg_wd_limit),
+    .cfg_wd_restore(cfg_wd_restore),
+    .eligible(egr_eligible),
+    .flush(egr_flush),
+    .evt_crd_err(egr_evt_crd_err),
+    .evt_storm(egr_evt_storm),
+    .rsv_used(egr_rsv_used),
+    .borrow(egr_borrow),
+    .shr_used(egr_shr_used),
+    .recover(egr_recover)
   );
 
 endmodule

@@ -283,8 +283,8 @@ class slb_model;
   int min_gap;
   int pool_size[4];
   int unsigned qpc[3];
-  bit [1:0] int_status;
-  bit [1:0] int_enable;
+  bit [4:0] int_status;
+  bit [4:0] int_enable;
 
   // threshold banks, pg * THR_FIELDS + field, and ecn banks, queue * ECN_FIELDS + field
   int shadow[];
@@ -759,7 +759,7 @@ class slb_model;
       REG_PORT_MODE: return 32'h3;
       REG_PORT_ENABLE: return (num_ports >= 32) ? '1 : ((32'd1 << num_ports) - 1);
       REG_QPC: return 32'h3FF_FFFF;
-      REG_INT_STATUS, REG_INT_ENABLE: return 32'h3;
+      REG_INT_STATUS, REG_INT_ENABLE: return 32'h1F;
       REG_SHADOW: return (field == THR_CFG) ? 32'h13F : 32'hFFFF;
       default: return 32'hFFFF;
     endcase
@@ -829,7 +829,7 @@ class slb_model;
       REG_MIN_GAP: min_gap = value;
       REG_POOL_SIZE: pool_size[index] = value;
       REG_QPC: qpc[index] = value;
-      REG_INT_ENABLE: int_enable = value[1:0];
+      REG_INT_ENABLE: int_enable = value[4:0];
       REG_SHADOW: shadow[index*THR_FIELDS+field] = value;
       REG_ECN_SHADOW: ecn_shadow[index*ECN_FIELDS+field] = value;
       REG_COMMIT: begin
@@ -1032,8 +1032,8 @@ class slb_model;
     slb_clock_record rec;
     slb_clock_record done_rec;
     slb_counts release_view;
-    bit [1:0] raised = 0;
-    bit [1:0] cleared = 0;
+    bit [4:0] raised = 0;
+    bit [4:0] cleared = 0;
     bit apb_complete;
     int kind;
     int index;
@@ -1107,7 +1107,7 @@ class slb_model;
 
     if (apb_complete && !apb_error && apb_write) begin
       kind = decode(apb_addr, index, field, read_only, write_only);
-      if (kind == REG_INT_STATUS) cleared = apb_wdata[1:0] & {apb_strb[0], apb_strb[0]};
+      if (kind == REG_INT_STATUS) cleared = apb_wdata[4:0] & {5{apb_strb[0]}};
       else write_reg(kind, index, field, apb_wdata, apb_strb);
     end
     int_status = (int_status & ~cleared) | raised;
