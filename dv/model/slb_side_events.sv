@@ -1,6 +1,4 @@
-// events of the pfc receive and egress side in one clock, which the statistics
-// and interrupt parts of the model count; clock meanings are those of the
-// interrupt table in the specification
+// receive and egress events of one clock, counted by statistics and interrupts
 class slb_side_events;
   // the frame that acts in this clock (last beat one clock earlier)
   bit frame_act;
