@@ -1,4 +1,4 @@
-"""usage: python3 dv/mutants/draw.py COUNT [--seed WORD] [--test UNIT=TEST ...]
+"""usage: python3 dv/mutants/draw.py COUNT [--seed WORD] [--units UNIT,...] [--test UNIT=TEST ...]
 
 The shuffle is fed by a stream derived from the seed, so a draw over the same
 RTL repeats exactly.
@@ -194,6 +194,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("count", type=int)
     parser.add_argument("--seed", default="slothbear-pfc")
+    parser.add_argument("--units", default="", help="draw only from these units, comma separated")
     parser.add_argument("--test", action="append", default=[], help="UNIT=TEST")
     args = parser.parse_args()
     os.chdir(Path(__file__).resolve().parents[2])
@@ -204,7 +205,10 @@ def main():
     next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
 
     pool = {}
+    only = set(filter(None, args.units.split(",")))
     for unit, path in unit_files():
+        if only and unit not in only:
+            continue
         lines = path.read_text().splitlines()
         skip = skipped_blocks(lines)
         for number, text in enumerate(lines, 1):
