@@ -12,6 +12,7 @@ dv/env/slb_mac_model.sv
 dv/env/slb_reset_driver.sv
 dv/env/slb_monitors.sv
 dv/model/slb_side_events.sv
+dv/model/slb_stats_model.sv
 dv/model/slb_model.sv
 dv/model/slb_scoreboard.sv
 dv/env/slb_env.sv

@@ -15,6 +15,7 @@ package slb_reg_pkg;
   localparam bit [15:0] REG_INT_STATUS = 16'h0040;
   localparam bit [15:0] REG_INT_ENABLE = 16'h0044;
   localparam bit [15:0] REG_WM_CLEAR = 16'h0048;
+  localparam bit [15:0] REG_STAT_CLEAR = 16'h004C;
   localparam bit [15:0] REG_PFC_STATE = 16'h0080;
 
   // per-pg threshold offsets
@@ -41,6 +42,19 @@ package slb_reg_pkg;
   localparam bit [15:0] CNT_TOTAL = 16'h9428;
   localparam bit [15:0] CNT_TOTAL_WM = 16'h942C;
 
+  // statistics, by pg, queue, port or reason
+  localparam bit [15:0] STAT_DROP_PG = 16'hA000;
+  localparam bit [15:0] STAT_ECN_MARK = 16'hA200;
+  localparam bit [15:0] STAT_PFC_TX = 16'hA400;
+  localparam bit [15:0] STAT_PFC_RX = 16'hA440;
+  localparam bit [15:0] STAT_PAUSE_RX = 16'hA480;
+  localparam bit [15:0] STAT_RX_REJECT = 16'hA4C0;
+  localparam bit [15:0] STAT_WD_STORM = 16'hA500;
+  localparam bit [15:0] STAT_DROP_REASON = 16'hA540;
+  localparam bit [15:0] STAT_REJECT_REASON = 16'hA560;
+  localparam int STAT_DROP_REASONS = 5;
+  localparam int STAT_REJECT_REASONS = 6;
+
   // field values
   localparam int MODE_16X50G = 0;
   localparam int MODE_8X100G = 1;
@@ -54,6 +68,9 @@ package slb_reg_pkg;
   localparam int WM_ALL = 7;
   localparam int INT_LOSSLESS_DROP = 0;
   localparam int INT_REL_UFLOW = 1;
+  localparam int INT_CRD_ERR = 2;
+  localparam int INT_WD_STORM = 3;
+  localparam int INT_RX_REJECT = 4;
 
   // reset values
   localparam int RST_MIN_LIMIT = 32;
@@ -103,6 +120,11 @@ package slb_reg_pkg;
 
   function automatic bit [15:0] pfc_state_addr(int port);
     return REG_PFC_STATE + 16'(port * 4);
+  endfunction
+
+  // entry is a pg, queue, port or reason, after the base of its statistic
+  function automatic bit [15:0] stat_addr(bit [15:0] base, int entry);
+    return base + 16'(entry * 4);
   endfunction
 
   function automatic bit [31:0] pg_cfg_value(int alpha, int pool, bit lossless);

@@ -166,6 +166,7 @@ class slb_clock_record;
   bit rel_valid[3];
   bit rel_uflow[3];
   bit rel_ce[3];
+  int rel_queue[3];
   int delta_kind[$];
   int delta_index[$];
   int delta_amount[$];
@@ -250,6 +251,8 @@ class slb_model;
   localparam int REG_GLOBAL_COUNT = 19;
   localparam int REG_ECN_SHADOW = 20;
   localparam int REG_ECN_ACTIVE = 21;
+  localparam int REG_STAT_CLEAR = 40;
+  localparam int REG_STAT = 41;
 
   // ecn parameters of a queue
   localparam int ECN_KMIN = 0;
@@ -330,6 +333,10 @@ class slb_model;
   bit [31:0] apb_rdata;
   bit apb_error;
 
+  // statistics registers, and the receive and egress events that they and the interrupts count
+  slb_stats_model stats;
+  slb_side_events side_events;
+
   // statistics for the tests
   longint admit_by_bucket[];
   longint drop_by_reason[];
@@ -361,6 +368,8 @@ class slb_model;
     req_kind = new[num_pgs];
     admit_by_bucket = new[num_pgs * 4];
     drop_by_reason = new[num_pgs * 8];
+    stats = new(num_ports, num_prios);
+    side_events = new(num_queues);
     reset();
   endfunction
 
@@ -431,6 +440,9 @@ class slb_model;
     apb_wait  = 0;
     apb_rdata = 0;
     apb_error = 0;
+
+    stats.reset();
+    side_events.clear();
   endfunction
 
   // configuration views
@@ -608,6 +620,7 @@ class slb_model;
       return;
     end
     rec.rel_valid[lane] = 1;
+    rec.rel_queue[lane] = q_index;
     if (n == 0 || n > MAX_CELLS) begin
       rec.rel_uflow[lane] = 1;
       underflows++;
@@ -714,6 +727,12 @@ class slb_model;
       return REG_GLOBAL_COUNT;
     end
 
+    if (word >= slb_stats_model::STAT_BASE && word < slb_stats_model::STAT_END) begin
+      index = stats.decode(word);
+      if (index < 0) return REG_NONE;
+      return REG_STAT;
+    end
+
     if (word >= 'h0080 && word < 'h0080 + 4 * num_ports) begin
       index = (word - 'h0080) / 4;
       read_only = 1;
@@ -750,6 +769,10 @@ class slb_model;
         write_only = 1;
         return REG_WM_CLEAR;
       end
+      'h004C: begin
+        write_only = 1;
+        return REG_STAT_CLEAR;
+      end
       default: return REG_NONE;
     endcase
   endfunction
@@ -761,6 +784,8 @@ class slb_model;
       REG_QPC: return 32'h3FF_FFFF;
       REG_INT_STATUS, REG_INT_ENABLE: return 32'h1F;
       REG_SHADOW: return (field == THR_CFG) ? 32'h13F : 32'hFFFF;
+      REG_STAT: return 32'hFFFF_FFFF;
+      REG_STAT_CLEAR: return 32'h1;
       default: return 32'hFFFF;
     endcase
   endfunction
@@ -792,6 +817,7 @@ class slb_model;
       REG_ACTIVE: return active[index*THR_FIELDS+field];
       REG_ECN_SHADOW: return ecn_shadow[index*ECN_FIELDS+field];
       REG_ECN_ACTIVE: return ecn_active[index*ECN_FIELDS+field];
+      REG_STAT: return stats.read(index);
       REG_PG_COUNT:
       case (field)
         0: return committed.pg_min[index] & 'hFFFF;
@@ -832,6 +858,8 @@ class slb_model;
       REG_INT_ENABLE: int_enable = value[4:0];
       REG_SHADOW: shadow[index*THR_FIELDS+field] = value;
       REG_ECN_SHADOW: ecn_shadow[index*ECN_FIELDS+field] = value;
+      REG_STAT: stats.load(index, value);
+      REG_STAT_CLEAR: if (value[0]) stats.clear_all();
       REG_COMMIT: begin
         bit [31:0] ports = data & bytes;
         for (int p = 0; p < num_ports; p++) begin
@@ -1105,16 +1133,60 @@ class slb_model;
       if (out.rel_rsp_valid[k] && out.rel_rsp_uflow[k]) raised[1] = 1;
     end
 
+    count_events(pins, out, clock);
+    raised |= side_causes();
+
     if (apb_complete && !apb_error && apb_write) begin
       kind = decode(apb_addr, index, field, read_only, write_only);
       if (kind == REG_INT_STATUS) cleared = apb_wdata[4:0] & {5{apb_strb[0]}};
       else write_reg(kind, index, field, apb_wdata, apb_strb);
     end
     int_status = (int_status & ~cleared) | raised;
+    stats.advance();
 
     while (history.size() > 0 && history[0].clock <= clock - REL_LATENCY) begin
       void'(history.pop_front());
     end
+  endfunction
+
+  // statistic events of this clock, from the responses, the frames taken and the side events
+  function void count_events(slb_pins pins, slb_pins out, longint clock);
+    slb_clock_record adm_rec = record_of(clock - ADM_LATENCY);
+    slb_clock_record rel_rec = record_of(clock - REL_LATENCY);
+
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (adm_rec != null && out.adm_rsp_valid[k] && !out.adm_rsp_admit[k]) begin
+        stats.count(slb_stats_model::STAT_DROP_PG, adm_rec.adm_pg[k]);
+        stats.count(slb_stats_model::STAT_DROP_REASON, out.adm_rsp_reason[k]);
+      end
+      if (rel_rec != null && out.rel_rsp_valid[k] && out.rel_rsp_ce[k])
+        stats.count(slb_stats_model::STAT_ECN_MARK, rel_rec.rel_queue[k]);
+    end
+
+    for (int p = 0; p < num_ports; p++) begin
+      if (out.pfc_valid[p] && pins.pfc_ready[p]) stats.count(slb_stats_model::STAT_PFC_TX, p);
+    end
+
+    if (side_events.frame_act) begin
+      if (side_events.frame_reason != 0) begin
+        stats.count(slb_stats_model::STAT_RX_REJECT, side_events.frame_port);
+        stats.count(slb_stats_model::STAT_REJECT_REASON, side_events.frame_reason);
+      end else if (side_events.frame_pause) begin
+        stats.count(slb_stats_model::STAT_PAUSE_RX, side_events.frame_port);
+      end else stats.count(slb_stats_model::STAT_PFC_RX, side_events.frame_port);
+    end
+    foreach (side_events.storm[q]) begin
+      if (side_events.storm[q]) stats.count(slb_stats_model::STAT_WD_STORM, q / num_prios);
+    end
+  endfunction
+
+  // interrupt causes 2 to 4, raised by the side events of this clock
+  function bit [4:0] side_causes();
+    bit [4:0] causes = 0;
+    causes[2] = side_events.crd_err;
+    foreach (side_events.storm[q]) if (side_events.storm[q]) causes[3] = 1;
+    causes[4] = side_events.frame_act && side_events.frame_reason != 0;
+    return causes;
   endfunction
 
   // release deltas of the clock join the view after the admissions

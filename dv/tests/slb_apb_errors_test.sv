@@ -45,11 +45,11 @@ class slb_apb_errors_test extends slb_base_test;
   endtask
 
   task unmapped();
-    bit [15:0] holes[] = '{16'h0004, 16'h003C, 16'h004C, 16'h0050, 16'h007C, 16'h00C0, 16'h00FC,
+    bit [15:0] holes[] = '{16'h0004, 16'h003C, 16'h0070, 16'h0050, 16'h007C, 16'h00C0, 16'h00FC,
                            16'h0100, 16'h0FFC, 16'h1014, 16'h1018, 16'h101C, 16'h1180, 16'h11FC,
                            16'h1FF4, 16'h2014, 16'h2FFC, 16'h3014, 16'h3190, 16'h4E1C, 16'h5000,
                            16'h7FFC, 16'h8018, 16'h801C, 16'h8FF8, 16'h9430, 16'h94FC, 16'h9800,
-                           16'hA000, 16'hFFFC};
+                           16'hA580, 16'hFFFC};
     foreach (holes[i]) begin
       bad_access(0, holes[i]);
       bad_access(1, holes[i]);
