@@ -93,6 +93,10 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_incast_8to1_lossless_test t = new(name, env, seed);
       test = t;
     end
+    "stat_counters": begin
+      slb_stat_counters_test t = new(name, env, seed);
+      test = t;
+    end
     default: test = null;
   endcase
   return test;
