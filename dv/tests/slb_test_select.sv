@@ -97,6 +97,10 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_stat_counters_test t = new(name, env, seed);
       test = t;
     end
+    "int_causes": begin
+      slb_int_causes_test t = new(name, env, seed);
+      test = t;
+    end
     default: test = null;
   endcase
   return test;
