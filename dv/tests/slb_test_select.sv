@@ -101,6 +101,10 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_int_causes_test t = new(name, env, seed);
       test = t;
     end
+    "commit_all_ports": begin
+      slb_commit_all_ports_test t = new(name, env, seed);
+      test = t;
+    end
     default: test = null;
   endcase
   return test;
