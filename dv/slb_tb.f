@@ -47,6 +47,8 @@ dv/tests/slb_stat_base_test.sv
 dv/tests/slb_stat_counters_test.sv
 dv/tests/slb_int_causes_test.sv
 dv/tests/slb_commit_all_ports_test.sv
+dv/tests/slb_reset_apb_test.sv
+dv/tests/slb_apb_map_test.sv
 dv/tests/slb_test_select.sv
 dv/checkers/slb_cnt_checker.sv
 dv/checkers/slb_pfctx_checker.sv

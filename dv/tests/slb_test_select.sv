@@ -105,6 +105,14 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_commit_all_ports_test t = new(name, env, seed);
       test = t;
     end
+    "reset_apb_write", "reset_apb_read": begin
+      slb_reset_apb_test t = new(name, env, seed);
+      test = t;
+    end
+    "apb_map": begin
+      slb_apb_map_test t = new(name, env, seed);
+      test = t;
+    end
     default: test = null;
   endcase
   return test;
