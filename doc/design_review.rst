@@ -92,7 +92,7 @@ specification.
        clock.
      - medium
      - Statistics are 32-bit counters.
-     - not built yet (statistics)
+     - ``stat_counters``
    * - DR-11
      - The XoffThreshold trigger went through the counter file and reached
        the MAC at exactly 6 clocks.

@@ -105,6 +105,10 @@ ahead of that file.
      - MAC backpressure and frame log, the register master, the response
        logs and the scoreboard with its model accessors
 
+Tests of statistics and interrupts extend ``slb_stat_base_test``
+(``dv/tests/slb_stat_base_test.sv``), which adds ``stat_read``,
+``stat_write``, ``stat_clear``, ``read_all_stats`` and ``read_random_stats``.
+
 Test plan
 ---------
 
@@ -280,6 +284,58 @@ with assertions on.
        and no mark under the reset values or on non-ECT, discarded or
        bad-length releases
      - ECN marking, Per-port shadow banks, Clock and reset
+   * - ``commit_all_ports``
+     - six rounds in which every threshold of every port's shadow bank is
+       written over APB and committed by one write of the full port mask,
+       under three admissions and three releases every clock; the two sets
+       differ in MinLimit (2,000 and 0), so the bucket shows the set used,
+       and each round places its own admissions on three ports in the
+       commit clock and the clock after, covering every port; the commit
+       must complete in the planned clock and the admissions must use the
+       old and the new set
+     - Per-port shadow banks, Where requests meet, PFC transmit
+   * - ``stat_counters``
+     - three admissions and releases a clock with drops of every reason
+       (bad lengths, a disabled port, the buffer total with a pool larger
+       than the buffer, lossy and lossless limits), ECN ramps and a queue
+       that marks every ECT release, and PFC frames on most ports; DROP_PG,
+       DROP_REASON, ECN_MARK and PFC_TX loaded near 0xFFFFFFFF under traffic
+       and read until the model shows the wrap, writes with partial byte
+       strobes, STAT_CLEAR without its byte strobe, with bit 0 clear, and
+       then under traffic; thirty DROP_REASON reads after the clear compared
+       with the drops that the monitors counted up to two clocks before the
+       read, every statistic address read under traffic and after the drain,
+       and the model's DROP_PG, DROP_REASON, ECN_MARK and PFC_TX compared at
+       the end with the responses and frames seen since the clear
+     - Statistics, Where requests meet, DR-10
+   * - ``int_causes``
+     - the lossless-drop and release-underflow causes read as clear in the
+       clock of their event and as set in the next, writes of zero, without
+       the byte strobe and to the upper bytes, one cause cleared at a time,
+       a clear with the event one clock before, in and after the clearing
+       clock, a clear of one cause in the clock that raises the other, three
+       events of each cause in one clock, ``irq`` under every INT_ENABLE
+       mask, and random register traffic while drops and underflows arrive
+     - Interrupts, Where requests meet
+   * - ``apb_map``
+     - first, last and a random address of every hole in the map (global
+       block, offsets 0x14 to 0x1C of a priority, 0x180 to 0x1FF of a port
+       in both banks, 0x5000 to 0x7FFF, counter offsets 0x18 and 0x1C,
+       0x9430 to 0x9FFF, DROP_REASON 0, 6 and 7, REJECT_REASON 0 and 7,
+       0xA580 up) written and read with PSLVERR and zero data, writes of
+       every kind of read-only register, reads of COMMIT, WM_CLEAR and
+       STAT_CLEAR, back to back and with idle clocks, and a read-back of the
+       registers, banks, counters and statistics that a stray write could
+       have reached
+     - Registers
+   * - ``reset_apb_write``, ``reset_apb_read``
+     - twelve resets under full-rate traffic, with a write (or a read) whose
+       setup, first or second access clock is the one in which ``rst_n``
+       falls; after each, a transfer set up two clocks before ``ready``
+       rises, one clock before, or in the first ready clock, which must end
+       in the clock the model gives, and the cut write's register read back
+       at its reset value; the bound checkers run in both simulators
+     - Clock and reset, Registers
 
 Planned tests
 -------------
@@ -552,6 +608,10 @@ A short history of the last six clocks gives the responses at *t* + 4 and
        the end of the completing clock, byte strobes, field widths, PSLVERR
        for unmapped addresses and read-only writes, shadow and active banks
        with COMMIT, INT_STATUS and INT_ENABLE with ``irq``
+   * - statistics and interrupts
+     - every statistic counted two clocks after its event, writes with byte
+       strobes and STAT_CLEAR taking the events from the clock before the
+       write, the wrap at 2^32, and the five interrupt causes
 
 The specification leaves a few cases open.
 The model settles them as the table shows, and a change of the
@@ -572,6 +632,10 @@ specification changes these lines of the model.
    * - ECN with Kmax below Kmin
      - marked when the depth is at or above Kmax, as the marking rule
        states
+   * - the bytes of a statistic that a write does not select
+     - kept from the value that a read in the completing clock returns,
+       and the events of the clock before the write are added on top, so a
+       carry can reach them
 
 Scoreboard
 ~~~~~~~~~~
@@ -639,6 +703,9 @@ the request appears.
    * - ``xoff_latency_max(source)``, ``xoff_latency_count(source)``
      - worst and count of the latency log, source 0 for admission events,
        1 for the level compare, -1 for both
+   * - ``model.stats.get(kind, entry)``, ``model.stats.wraps_of(kind, entry)``
+     - a statistic as a read in the next clock would return it, and the
+       times it wrapped
    * - ``model.check_conservation()``, ``model.internal_errors``
      - conservation in the committed state, and releases that would take a
        pool or the total below zero
@@ -648,4 +715,16 @@ receive, TX FIFO credits, eligibility and the watchdog, whose outputs are
 compared with the specified constant low.
 It reads unknown inputs as zero and has no rule for APB transfers that break
 the protocol.
-Statistics are not modeled.
+
+The statistics are the class ``slb_stats_model``
+(``dv/model/slb_stats_model.sv``), which holds the counters, their address
+decode and the events of the last two clocks.
+The model counts drops and marks from the responses it predicts, with the PG
+or queue of the request, and frames from its own ``pfc_req_valid`` and the
+MAC's ``pfc_req_ready``.
+The received frames, credit errors and watchdog storms that the other
+statistics and interrupt causes 2 to 4 count come from the record
+``slb_side_events`` (``dv/model/slb_side_events.sv``), which the model reads
+at the end of every clock.
+Until PFC receive and the egress side are modeled the record stays empty, so
+those statistics and causes are expected to stay zero.
