@@ -70,7 +70,7 @@ class slb_stats_model;
     clears = 0;
   endfunction
 
-  // flat index of an entry; reasons count from 1
+  // flat index of an entry, reasons counting from 1
   function int index_of(int kind, int entry);
     if (kind == STAT_DROP_REASON || kind == STAT_REJECT_REASON) entry--;
     if (entry < 0 || entry >= size_of[kind]) return -1;
@@ -130,7 +130,7 @@ class slb_stats_model;
     clears++;
   endfunction
 
-  // end of a clock: the events of the clock before are counted, this clock's wait one clock
+  // the events of the clock before are counted, and this clock's wait one clock
   function void advance();
     foreach (value[i]) begin
       longint sum = longint'(value[i]) + longint'(delayed[i]);

@@ -20,9 +20,9 @@ class slb_commit_all_ports_test extends slb_base_test;
     switch_seen = new[num_ports];
   endfunction
 
-  // set A charges every packet to a large minimum, set B has no minimum at all, so the bucket
-  // of one admission shows the set it used; the low XOFF level of set A sends the PGs that
-  // hold shared cells to XOFF at the commit edge
+  // Set A charges every packet to a large minimum and set B has no minimum, so the bucket of
+  // one admission shows the set it used. The low XOFF level of set A sends the PGs that hold
+  // shared cells to XOFF at the commit edge.
   task program_all(bit set_a);
     for (int port = 0; port < num_ports; port++) begin
       for (int prio = 0; prio < num_prios; prio++) begin

@@ -14,7 +14,7 @@ class slb_int_causes_test extends slb_stat_base_test;
     max_clocks = 30000;
   endfunction
 
-  // events on a cause at clock e: admissions answered at e, releases answered at e
+  // an event of a cause at a clock, from the response to a request placed before it
   function void drop_event_at(longint clock, int lane = 0);
     adm_at(clock - 4, lane, adm_item(drop_port, drop_prio, 2, 2, rng.range(1, 63)));
   endfunction
@@ -28,7 +28,7 @@ class slb_int_causes_test extends slb_stat_base_test;
     else uflow_event_at(clock, lane);
   endfunction
 
-  // a transfer whose first access clock is the given one; the master must be idle
+  // a transfer whose first access clock is the given one, posted to an idle master
   task access_at(bit write, bit [15:0] addr, bit [31:0] data, bit [3:0] strb, longint first,
                  output slb_apb_item item);
     wait_until(first - 2);
@@ -123,7 +123,7 @@ class slb_int_causes_test extends slb_stat_base_test;
     check(bits[1:0] == 2'b00, "the drop cause was not cleared");
   endtask
 
-  // irq follows INT_ENABLE over the latched causes; the scoreboard checks it every clock
+  // irq under each INT_ENABLE mask, checked by the scoreboard every clock
   task mask();
     bit [31:0] data;
     clear_all_causes();

@@ -1,5 +1,4 @@
-// reset_apb_write and reset_apb_read: rst_n asserted in each clock of a transfer, and a
-// transfer waiting for ready or set up in the first ready clock
+// one class for reset_apb_write and reset_apb_read
 class slb_reset_apb_test extends slb_base_test;
   localparam int RESETS = 12;
 
@@ -52,9 +51,9 @@ class slb_reset_apb_test extends slb_base_test;
     return apb_post(0, read_target(index));
   endfunction
 
-  // phase 0 asserts rst_n in the setup clock, 1 in the first and 2 in the second access clock;
-  // kind 0 sets the next transfer up two clocks before ready rises, 1 one clock before and 2 in
-  // the first ready clock
+  // Phase 0 asserts rst_n in the setup clock, 1 in the first and 2 in the second access clock.
+  // Kind 0 sets the next transfer up two clocks before ready rises, 1 one clock before and 2 in
+  // the first ready clock.
   task one_reset(int index);
     int phase = index % 3;
     int kind = (index + index / 3) % 3;

@@ -14,7 +14,7 @@ class slb_stat_base_test extends slb_base_test;
     return 16'(stats().address_of(kind, entry));
   endfunction
 
-  // entries of a kind, reasons from 1
+  // entries of a kind, reasons counting from 1
   function int first_entry(int kind);
     return (kind == stats_t::STAT_DROP_REASON || kind == stats_t::STAT_REJECT_REASON) ? 1 : 0;
   endfunction

@@ -26,9 +26,7 @@ class slb_stat_counters_test extends slb_stat_base_test;
     end
   endtask
 
-  // lossless pgs that reach headroom and drop, lossy pgs with a tiny dynamic threshold,
-  // ecn ramps on four egress ports, every ect release marked on a fifth, the last port off,
-  // and a short pause time so that XOFF is refreshed often
+  // drops, marks and frames of every kind
   task configure();
     set_ghdrm_size(200);
     reg_write(REG_PAUSE_TIME, 64);
@@ -56,8 +54,8 @@ class slb_stat_counters_test extends slb_stat_base_test;
     return 1;
   endfunction
 
-  // statistics loaded close to the wrap while traffic runs, read until every one has wrapped;
-  // the pfc port is one with a pg in XOFF, which is refreshed or ends with an XON frame
+  // Statistics are loaded close to the wrap under traffic and read until each has wrapped.
+  // The PFC_TX port has a PG in XOFF, which is refreshed or ends with an XON frame soon.
   task wrap_counters();
     bit [31:0] data;
     int xoff_port = -1;
