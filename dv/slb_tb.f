@@ -12,6 +12,7 @@ dv/env/slb_mac_model.sv
 dv/env/slb_reset_driver.sv
 dv/env/slb_monitors.sv
 dv/model/slb_side_events.sv
+dv/model/slb_stats_model.sv
 dv/model/slb_model.sv
 dv/model/slb_scoreboard.sv
 dv/env/slb_env.sv
@@ -42,6 +43,12 @@ dv/tests/slb_pfc_backpressure_random_test.sv
 dv/tests/slb_ecn_ramp_test.sv
 dv/tests/slb_ecn_random_test.sv
 dv/tests/slb_incast_8to1_lossless_test.sv
+dv/tests/slb_stat_base_test.sv
+dv/tests/slb_stat_counters_test.sv
+dv/tests/slb_int_causes_test.sv
+dv/tests/slb_commit_all_ports_test.sv
+dv/tests/slb_reset_apb_test.sv
+dv/tests/slb_apb_map_test.sv
 dv/tests/slb_test_select.sv
 dv/checkers/slb_cnt_checker.sv
 dv/checkers/slb_pfctx_checker.sv

@@ -93,6 +93,26 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_incast_8to1_lossless_test t = new(name, env, seed);
       test = t;
     end
+    "stat_counters": begin
+      slb_stat_counters_test t = new(name, env, seed);
+      test = t;
+    end
+    "int_causes": begin
+      slb_int_causes_test t = new(name, env, seed);
+      test = t;
+    end
+    "commit_all_ports": begin
+      slb_commit_all_ports_test t = new(name, env, seed);
+      test = t;
+    end
+    "reset_apb_write", "reset_apb_read": begin
+      slb_reset_apb_test t = new(name, env, seed);
+      test = t;
+    end
+    "apb_map": begin
+      slb_apb_map_test t = new(name, env, seed);
+      test = t;
+    end
     default: test = null;
   endcase
   return test;
