@@ -29,6 +29,7 @@ module slb_pfctx (
 
   localparam REFRESH_W = TIME_W - 1;
   localparam YIELD_STEPS = 1 << YIELD_W;
+  localparam BOUND_STEPS = 2 * YIELD_STEPS - 1;
   localparam [NUM_PGS-1:0] PG_ONE = {{(NUM_PGS - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -188,12 +189,13 @@ module slb_pfctx (
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       reg [CNT_W-1:0] gap_p2;
       reg [REFRESH_W-1:0] refresh_p2;
+      reg [YIELD_W-1:0] yield_p2;
       wire [NUM_PRIOS-1:0] carried_xoff;
-      wire [YIELD_W-1:0] yield;
       wire refresh_load;
       reg [CNT_W-1:0] gap_next;
-      reg [REFRESH_W-1:0] refresh_next;
-      wire [YIELD_STEPS*REFRESH_W-1:0] refresh_less;
+      wire [REFRESH_W:0] refresh_diff;
+      wire [REFRESH_W-1:0] refresh_now;
+      wire [BOUND_STEPS-1:0] refresh_at_most;
       wire [YIELD_STEPS-1:0] refresh_within;
       wire gap_clear;
       wire refresh_clear;
@@ -201,7 +203,6 @@ module slb_pfctx (
       wire due;
 
       assign carried_xoff = pfctx_cev_xoff_p3[port*NUM_PRIOS+:NUM_PRIOS];
-      assign yield = tick_yield;
       assign refresh_load = pfctx_take_p2[port] && (carried_xoff != {NUM_PRIOS{1'b0}});
 
       always @(*) begin
@@ -214,28 +215,35 @@ module slb_pfctx (
         end
       end
 
-      // count for every yield, so the late tick only selects
-      for (step = 0; step < YIELD_STEPS; step = step + 1) begin : g_step
-        assign refresh_within[step] = refresh_p2 <= step;
-        assign refresh_less[step*REFRESH_W+:REFRESH_W] =
-            refresh_within[step] ? {REFRESH_W{1'b0}} : refresh_p2 - step;
+      // the refresh count is refresh_p2 less yield_p2, stopping at zero; the
+      // yield of this clock is only registered and selects one compare, so the
+      // late tick has a small load
+      assign refresh_diff = {1'b0, refresh_p2} - {{(REFRESH_W + 1 - YIELD_W) {1'b0}}, yield_p2};
+      assign refresh_now =
+          refresh_diff[REFRESH_W] ? {REFRESH_W{1'b0}} : refresh_diff[REFRESH_W-1:0];
+
+      for (step = 0; step < BOUND_STEPS; step = step + 1) begin : g_bound
+        assign refresh_at_most[step] = refresh_p2 <= step;
       end
 
-      always @(*) begin
-        if (refresh_load) begin
-          refresh_next = cfg_pause_time[TIME_W-1:1];
-        end else begin
-          refresh_next = refresh_less[yield*REFRESH_W+:REFRESH_W];
-        end
+      for (step = 0; step < YIELD_STEPS; step = step + 1) begin : g_step
+        assign refresh_within[step] = refresh_at_most[yield_p2+step];
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           gap_p2 <= {CNT_W{1'b0}};
           refresh_p2 <= {REFRESH_W{1'b0}};
+          yield_p2 <= {YIELD_W{1'b0}};
         end else begin
           gap_p2 <= gap_next;
-          refresh_p2 <= refresh_next;
+          if (refresh_load) begin
+            refresh_p2 <= cfg_pause_time[TIME_W-1:1];
+            yield_p2 <= {YIELD_W{1'b0}};
+          end else begin
+            refresh_p2 <= refresh_now;
+            yield_p2 <= tick_yield;
+          end
         end
       end
 
@@ -243,7 +251,7 @@ module slb_pfctx (
       assign gap_clear = pfctx_take_p2[port] ? (cfg_min_gap == {CNT_W{1'b0}}) :
           (gap_p2 <= {{(CNT_W - 1) {1'b0}}, 1'b1});
       assign refresh_clear = refresh_load ? (cfg_pause_time[TIME_W-1:1] == {REFRESH_W{1'b0}}) :
-          refresh_within[yield];
+          refresh_within[tick_yield];
 
       assign urgent = |pfctx_urgent_p2[port*NUM_PRIOS+:NUM_PRIOS];
       assign due = gap_clear &&

@@ -23,40 +23,90 @@ module slb_qtick (
   output wire [YIELD_W-1:0] tick_yield;
   output wire [FRAC_W-1:0] tick_phase;
 
-  localparam SUM_W = QPC_W + 1;
-  localparam WHOLE_W = SUM_W - FRAC_W;
-  localparam [WHOLE_W-1:0] YIELD_MAX = (1 << YIELD_W) - 1;
+  localparam NUM_RATES = 3;
+  localparam RATE_50G = 0;
+  localparam RATE_100G = 1;
+  localparam RATE_400G = 2;
+  localparam WHOLE_W = QPC_W - FRAC_W;
+  localparam [YIELD_W-1:0] YIELD_MAX = {YIELD_W{1'b1}};
 
-  reg [QPC_W-1:0] qtick_qpc_t1;
+  // carry out of a + b by a parallel prefix, because a plain add is mapped as
+  // a ripple chain and the yield is needed early
+  function carry_out;
+    input [FRAC_W-1:0] a;
+    input [FRAC_W-1:0] b;
+    reg [FRAC_W-1:0] generates;
+    reg [FRAC_W-1:0] passes;
+    integer span;
+    integer bit_index;
+    begin
+      generates = a & b;
+      passes = a | b;
+      for (span = 1; span < FRAC_W; span = span * 2) begin
+        for (bit_index = FRAC_W - 1; bit_index >= span; bit_index = bit_index - 1) begin
+          generates[bit_index] = generates[bit_index] |
+              (passes[bit_index] & generates[bit_index-span]);
+          passes[bit_index] = passes[bit_index] & passes[bit_index-span];
+        end
+      end
+      carry_out = generates[FRAC_W-1];
+    end
+  endfunction
+
+  reg [FRAC_W-1:0] qtick_phase_t1;
+  wire [NUM_RATES*QPC_W-1:0] qtick_qpc_t1;
+  wire [NUM_RATES*YIELD_W-1:0] qtick_yield_t1;
+  wire [NUM_RATES*FRAC_W-1:0] qtick_frac_t1;
+
+  assign qtick_qpc_t1 = {cfg_qpc_400g, cfg_qpc_100g, cfg_qpc_50g};
+
+  // phase plus each rate, so the port mode is only a late select
+  genvar rate;
+  generate
+    for (rate = 0; rate < NUM_RATES; rate = rate + 1) begin : g_rate
+      wire [QPC_W-1:0] qpc = qtick_qpc_t1[rate*QPC_W+:QPC_W];
+      wire [WHOLE_W-1:0] whole = qpc[QPC_W-1:FRAC_W];
+      wire carry = carry_out(qtick_phase_t1, qpc[FRAC_W-1:0]);
+
+      // a rate of 3.0 quanta or more can carry a fourth quantum that the
+      // yield field cannot hold, so it is held at the field maximum
+      assign qtick_yield_t1[rate*YIELD_W+:YIELD_W] =
+          (whole == YIELD_MAX) ? YIELD_MAX : whole[YIELD_W-1:0] + {{(YIELD_W - 1) {1'b0}}, carry};
+      assign qtick_frac_t1[rate*FRAC_W+:FRAC_W] = qtick_phase_t1 + qpc[FRAC_W-1:0];
+    end
+  endgenerate
 
   // the mode with no port enabled keeps the 50g rate
+  reg [YIELD_W-1:0] qtick_yield_sel_t1;
+  reg [FRAC_W-1:0] qtick_frac_sel_t1;
+
   always @(*) begin
     case (cfg_port_mode)
-      MODE_8X100G: qtick_qpc_t1 = cfg_qpc_100g;
-      MODE_2X400G: qtick_qpc_t1 = cfg_qpc_400g;
-      default: qtick_qpc_t1 = cfg_qpc_50g;
+      MODE_8X100G: begin
+        qtick_yield_sel_t1 = qtick_yield_t1[RATE_100G*YIELD_W+:YIELD_W];
+        qtick_frac_sel_t1 = qtick_frac_t1[RATE_100G*FRAC_W+:FRAC_W];
+      end
+      MODE_2X400G: begin
+        qtick_yield_sel_t1 = qtick_yield_t1[RATE_400G*YIELD_W+:YIELD_W];
+        qtick_frac_sel_t1 = qtick_frac_t1[RATE_400G*FRAC_W+:FRAC_W];
+      end
+      default: begin
+        qtick_yield_sel_t1 = qtick_yield_t1[RATE_50G*YIELD_W+:YIELD_W];
+        qtick_frac_sel_t1 = qtick_frac_t1[RATE_50G*FRAC_W+:FRAC_W];
+      end
     endcase
   end
 
-  reg [FRAC_W-1:0] qtick_phase_t1;
-  wire [SUM_W-1:0] qtick_sum_t1;
-  wire [WHOLE_W-1:0] qtick_whole_t1;
-
   // one accumulator serves every port, because the port mode sets one speed for all
-  assign qtick_sum_t1 = {{(SUM_W - FRAC_W) {1'b0}}, qtick_phase_t1} + {1'b0, qtick_qpc_t1};
-  assign qtick_whole_t1 = qtick_sum_t1[SUM_W-1:FRAC_W];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qtick_phase_t1 <= {FRAC_W{1'b0}};
     end else if (ready) begin
-      qtick_phase_t1 <= qtick_sum_t1[FRAC_W-1:0];
+      qtick_phase_t1 <= qtick_frac_sel_t1;
     end
   end
 
-  // a rate of 3.0 quanta or more can carry a fourth quantum that the
-  // yield field cannot hold, so it is held at the field maximum
-  assign tick_yield = (qtick_whole_t1 > YIELD_MAX) ? YIELD_MAX[YIELD_W-1:0] : qtick_whole_t1[YIELD_W-1:0];
+  assign tick_yield = qtick_yield_sel_t1;
   assign tick_phase = qtick_phase_t1;
 
 endmodule
