@@ -16,6 +16,8 @@ module slb_cnt (
   rel_cm_hdrm,
   rel_cm_ghdrm,
   rel_cm_qcells,
+  rel_cm_level,
+  rel_cm_total,
   cfg_pool,
   adm_pg_busy,
   wm_clr_valid,
@@ -62,6 +64,8 @@ module slb_cnt (
   input wire [NUM_LANES*CELL_W-1:0] rel_cm_hdrm;
   input wire [NUM_LANES*CELL_W-1:0] rel_cm_ghdrm;
   input wire [NUM_LANES*CELL_W-1:0] rel_cm_qcells;
+  input wire [NUM_LANES*CELL_W-1:0] rel_cm_level;
+  input wire [NUM_LANES*CELL_W-1:0] rel_cm_total;
 
   // service pool assignment
   input wire [NUM_PGS*POOL_W-1:0] cfg_pool;
@@ -98,56 +102,84 @@ module slb_cnt (
   localparam DEC_LO_SIZE = 1 << DEC_LO_W;
   localparam DEC_HI_SIZE = 1 << DEC_HI_W;
 
-  localparam CELL_PAD_W = CNT_W - CELL_W;
+  // low part of a counter update, and the padding of a lane term to it
+  localparam LOW_W = 8;
+  localparam HIGH_W = CNT_W - LOW_W;
+  localparam LOW_PAD_W = LOW_W + 2 - CELL_W;
 
+  // a lane's valid joins the high half of its decode, so the lane terms fan
+  // out ungated
   function [NUM_PGS-1:0] decode;
     input [PG_W-1:0] index;
+    input valid;
     reg [DEC_LO_SIZE-1:0] lo_hot;
     reg [DEC_HI_SIZE-1:0] hi_hot;
     integer i;
     begin
       lo_hot = {{(DEC_LO_SIZE - 1) {1'b0}}, 1'b1} << index[DEC_LO_W-1:0];
-      hi_hot = {{(DEC_HI_SIZE - 1) {1'b0}}, 1'b1} << index[PG_W-1:DEC_LO_W];
+      hi_hot = {{(DEC_HI_SIZE - 1) {1'b0}}, valid} << index[PG_W-1:DEC_LO_W];
       for (i = 0; i < NUM_PGS; i = i + 1) begin
         decode[i] = lo_hot[i&(DEC_LO_SIZE-1)] & hi_hot[i>>DEC_LO_W];
       end
     end
   endfunction
 
-  // the whole update is one expression, so synthesis builds a single adder
-  // tree over the lane terms with one carry network at its end
+
+  // the terms of one clock move a counter by less than 256, so they are added
+  // to the low byte in a sum two bits wider, which synthesis builds as a
+  // carry-save tree with one short carry network, and its two upper bits
+  // select the high byte, its increment or its decrement; these are written
+  // bit by bit from the register so that synthesis keeps them beside the sum
   function [CNT_W-1:0] update;
     input [CNT_W-1:0] value;
     input [NUM_LANES*CELL_W-1:0] adds;
     input [NUM_LANES*CELL_W-1:0] subs;
+    reg [LOW_W+1:0] low;
+    reg [HIGH_W-1:0] high;
+    reg [HIGH_W-1:0] high_up;
+    reg [HIGH_W-1:0] high_down;
+    reg [HIGH_W-1:0] below;
     integer i;
     begin
-      update = value;
+      low = {2'b00, value[LOW_W-1:0]};
       for (i = 0; i < NUM_LANES; i = i + 1) begin
-        update = update + {{CELL_PAD_W{1'b0}}, adds[i*CELL_W+:CELL_W]} -
-            {{CELL_PAD_W{1'b0}}, subs[i*CELL_W+:CELL_W]};
+        low = low + {{LOW_PAD_W{1'b0}}, adds[i*CELL_W+:CELL_W]} -
+            {{LOW_PAD_W{1'b0}}, subs[i*CELL_W+:CELL_W]};
+      end
+
+      high = value[CNT_W-1:LOW_W];
+      for (i = 0; i < HIGH_W; i = i + 1) begin
+        below = ({{(HIGH_W - 1) {1'b0}}, 1'b1} << i) - 1'b1;
+        high_up[i] = high[i] ^ (&(high | ~below));
+        high_down[i] = high[i] ^ ~(|(high & below));
+      end
+
+      if (low[LOW_W+1]) begin
+        update = {high_down, low[LOW_W-1:0]};
+      end else if (low[LOW_W]) begin
+        update = {high_up, low[LOW_W-1:0]};
+      end else begin
+        update = {high, low[LOW_W-1:0]};
       end
     end
   endfunction
 
-  // lane terms, gated before the fan-out to the entries
+  // lane terms
   wire [NUM_LANES*NUM_PGS-1:0] cnt_adm_pg_hit_c1;
   wire [NUM_LANES*NUM_QUEUES-1:0] cnt_adm_q_hit_c1;
   wire [NUM_LANES*NUM_PGS-1:0] cnt_rel_pg_hit_c1;
   wire [NUM_LANES*NUM_QUEUES-1:0] cnt_rel_q_hit_c1;
-  wire [NUM_LANES*CELL_W-1:0] cnt_adm_cells_c1;
   wire [NUM_LANES*CELL_W-1:0] cnt_adm_min_c1;
   wire [NUM_LANES*CELL_W-1:0] cnt_adm_shared_c1;
   wire [NUM_LANES*CELL_W-1:0] cnt_adm_hdrm_c1;
   wire [NUM_LANES*CELL_W-1:0] cnt_adm_ghdrm_c1;
   wire [NUM_LANES*CELL_W-1:0] cnt_adm_level_c1;
-  wire [NUM_LANES*CELL_W-1:0] cnt_rel_min_c1;
-  wire [NUM_LANES*CELL_W-1:0] cnt_rel_shared_c1;
-  wire [NUM_LANES*CELL_W-1:0] cnt_rel_hdrm_c1;
-  wire [NUM_LANES*CELL_W-1:0] cnt_rel_ghdrm_c1;
-  wire [NUM_LANES*CELL_W-1:0] cnt_rel_level_c1;
-  wire [NUM_LANES*CELL_W-1:0] cnt_rel_total_c1;
-  wire [NUM_LANES*CELL_W-1:0] cnt_rel_qcells_c1;
+  wire [NUM_LANES*CELL_W-1:0] cnt_adm_valid_cells_c1;
+  wire [NUM_LANES*CELL_W-1:0] cnt_adm_valid_ghdrm_c1;
+  wire [NUM_LANES*CELL_W-1:0] cnt_adm_valid_shared_c1;
+  wire [NUM_LANES*CELL_W-1:0] cnt_rel_valid_shared_c1;
+  wire [NUM_LANES*CELL_W-1:0] cnt_rel_valid_ghdrm_c1;
+  wire [NUM_LANES*CELL_W-1:0] cnt_rel_valid_total_c1;
 
   genvar lane;
   genvar pg;
@@ -156,56 +188,45 @@ module slb_cnt (
 
   generate
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
-      wire [  CELL_W-1:0] adm_valid_cells_c1;
-      wire [BUCKET_W-1:0] adm_bucket_c1;
-      wire [  CELL_W-1:0] rel_min_c1;
-      wire [  CELL_W-1:0] rel_shared_c1;
-      wire [  CELL_W-1:0] rel_hdrm_c1;
-      wire [  CELL_W-1:0] rel_ghdrm_c1;
-      wire [  CELL_W-1:0] rel_level_c1;
+      wire [CELL_W-1:0] adm_cells_c1 = adm_cm_cells[lane*CELL_W+:CELL_W];
+      wire [BUCKET_W-1:0] adm_bucket_c1 = adm_cm_bucket[lane*BUCKET_W+:BUCKET_W];
+      wire [CELL_W-1:0] rel_shared_c1 = rel_cm_shared[lane*CELL_W+:CELL_W];
+      wire [CELL_W-1:0] rel_ghdrm_c1 = rel_cm_ghdrm[lane*CELL_W+:CELL_W];
 
-      assign cnt_adm_pg_hit_c1[lane*NUM_PGS+:NUM_PGS] = decode(adm_cm_pg[lane*PG_W+:PG_W]);
-      assign cnt_adm_q_hit_c1[lane*NUM_QUEUES+:NUM_QUEUES] = decode(
-          adm_cm_queue[lane*QUEUE_W+:QUEUE_W]
-      );
-      assign cnt_rel_pg_hit_c1[lane*NUM_PGS+:NUM_PGS] = decode(rel_cm_pg[lane*PG_W+:PG_W]);
-      assign cnt_rel_q_hit_c1[lane*NUM_QUEUES+:NUM_QUEUES] = decode(
-          rel_cm_queue[lane*QUEUE_W+:QUEUE_W]
-      );
+      assign cnt_adm_pg_hit_c1[lane*NUM_PGS+:NUM_PGS] =
+          decode(adm_cm_pg[lane*PG_W+:PG_W], adm_cm_valid[lane]);
+      assign cnt_adm_q_hit_c1[lane*NUM_QUEUES+:NUM_QUEUES] =
+          decode(adm_cm_queue[lane*QUEUE_W+:QUEUE_W], adm_cm_valid[lane]);
+      assign cnt_rel_pg_hit_c1[lane*NUM_PGS+:NUM_PGS] =
+          decode(rel_cm_pg[lane*PG_W+:PG_W], rel_cm_valid[lane]);
+      assign cnt_rel_q_hit_c1[lane*NUM_QUEUES+:NUM_QUEUES] =
+          decode(rel_cm_queue[lane*QUEUE_W+:QUEUE_W], rel_cm_valid[lane]);
 
       // admission buckets
-      assign adm_valid_cells_c1 = {CELL_W{adm_cm_valid[lane]}} & adm_cm_cells[lane*CELL_W+:CELL_W];
-      assign adm_bucket_c1 = adm_cm_bucket[lane*BUCKET_W+:BUCKET_W];
-      assign cnt_adm_cells_c1[lane*CELL_W+:CELL_W] = adm_valid_cells_c1;
       assign cnt_adm_min_c1[lane*CELL_W+:CELL_W] =
-          {CELL_W{adm_bucket_c1 == BUCKET_MIN}} & adm_valid_cells_c1;
+          {CELL_W{adm_bucket_c1 == BUCKET_MIN}} & adm_cells_c1;
       assign cnt_adm_shared_c1[lane*CELL_W+:CELL_W] =
-          {CELL_W{adm_bucket_c1 == BUCKET_SHARED}} & adm_valid_cells_c1;
+          {CELL_W{adm_bucket_c1 == BUCKET_SHARED}} & adm_cells_c1;
       assign cnt_adm_hdrm_c1[lane*CELL_W+:CELL_W] =
-          {CELL_W{adm_bucket_c1 == BUCKET_HDRM}} & adm_valid_cells_c1;
+          {CELL_W{adm_bucket_c1 == BUCKET_HDRM}} & adm_cells_c1;
       assign cnt_adm_ghdrm_c1[lane*CELL_W+:CELL_W] =
-          {CELL_W{adm_bucket_c1 == BUCKET_GHDRM}} & adm_valid_cells_c1;
+          {CELL_W{adm_bucket_c1 == BUCKET_GHDRM}} & adm_cells_c1;
       assign cnt_adm_level_c1[lane*CELL_W+:CELL_W] =
-          {CELL_W{adm_bucket_c1 != BUCKET_MIN}} & adm_valid_cells_c1;
+          {CELL_W{adm_bucket_c1 != BUCKET_MIN}} & adm_cells_c1;
 
-      // release parts
-      assign rel_min_c1 = {CELL_W{rel_cm_valid[lane]}} & rel_cm_min[lane*CELL_W+:CELL_W];
-      assign rel_shared_c1 = {CELL_W{rel_cm_valid[lane]}} & rel_cm_shared[lane*CELL_W+:CELL_W];
-      assign rel_hdrm_c1 = {CELL_W{rel_cm_valid[lane]}} & rel_cm_hdrm[lane*CELL_W+:CELL_W];
-      assign rel_ghdrm_c1 = {CELL_W{rel_cm_valid[lane]}} & rel_cm_ghdrm[lane*CELL_W+:CELL_W];
-
-      // the parts of one release add up to at most its length, so the lane
-      // sums fit in CELL_W bits
-      assign rel_level_c1 = rel_shared_c1 + rel_hdrm_c1 + rel_ghdrm_c1;
-
-      assign cnt_rel_min_c1[lane*CELL_W+:CELL_W] = rel_min_c1;
-      assign cnt_rel_shared_c1[lane*CELL_W+:CELL_W] = rel_shared_c1;
-      assign cnt_rel_hdrm_c1[lane*CELL_W+:CELL_W] = rel_hdrm_c1;
-      assign cnt_rel_ghdrm_c1[lane*CELL_W+:CELL_W] = rel_ghdrm_c1;
-      assign cnt_rel_level_c1[lane*CELL_W+:CELL_W] = rel_level_c1;
-      assign cnt_rel_total_c1[lane*CELL_W+:CELL_W] = rel_level_c1 + rel_min_c1;
-      assign cnt_rel_qcells_c1[lane*CELL_W+:CELL_W] =
-          {CELL_W{rel_cm_valid[lane]}} & rel_cm_qcells[lane*CELL_W+:CELL_W];
+      // pools and global counters have no decode to carry the valid
+      assign cnt_adm_valid_cells_c1[lane*CELL_W+:CELL_W] =
+          {CELL_W{adm_cm_valid[lane]}} & adm_cells_c1;
+      assign cnt_adm_valid_ghdrm_c1[lane*CELL_W+:CELL_W] =
+          {CELL_W{adm_cm_valid[lane]}} & cnt_adm_ghdrm_c1[lane*CELL_W+:CELL_W];
+      assign cnt_adm_valid_shared_c1[lane*CELL_W+:CELL_W] =
+          {CELL_W{adm_cm_valid[lane]}} & cnt_adm_shared_c1[lane*CELL_W+:CELL_W];
+      assign cnt_rel_valid_shared_c1[lane*CELL_W+:CELL_W] =
+          {CELL_W{rel_cm_valid[lane]}} & rel_shared_c1;
+      assign cnt_rel_valid_ghdrm_c1[lane*CELL_W+:CELL_W] =
+          {CELL_W{rel_cm_valid[lane]}} & rel_ghdrm_c1;
+      assign cnt_rel_valid_total_c1[lane*CELL_W+:CELL_W] =
+          {CELL_W{rel_cm_valid[lane]}} & rel_cm_total[lane*CELL_W+:CELL_W];
     end
   endgenerate
 
@@ -216,13 +237,18 @@ module slb_cnt (
   wire cnt_wm_clr_pool_c1 = wm_clr_valid && wm_clr_kind == WM_POOL;
   wire cnt_wm_clr_ghdrm_c1 = cnt_wm_clr_all_c1 || (wm_clr_valid && wm_clr_kind == WM_GHDRM);
   wire cnt_wm_clr_total_c1 = cnt_wm_clr_all_c1 || (wm_clr_valid && wm_clr_kind == WM_TOTAL);
-  wire [NUM_PGS-1:0] cnt_wm_clr_hit_c1 = decode(wm_clr_index);
+  wire [NUM_PGS-1:0] cnt_wm_clr_hit_c1 = decode(wm_clr_index, 1'b1);
 
   // pg counters
   generate
     for (pg = 0; pg < NUM_PGS; pg = pg + 1) begin : g_pg
       wire [NUM_LANES*CELL_W-1:0] adm_pick_c1;
       wire [NUM_LANES*CELL_W-1:0] rel_pick_c1;
+      wire [CNT_W-1:0] min_c1;
+      wire [CNT_W-1:0] shared_c1;
+      wire [CNT_W-1:0] hdrm_c1;
+      wire [CNT_W-1:0] ghdrm_c1;
+      wire [CNT_W-1:0] level_c1;
       wire [CNT_W-1:0] hdrm_sum_c2;
       wire wm_clr_c1;
       reg [CNT_W-1:0] min_c2;
@@ -238,6 +264,19 @@ module slb_cnt (
         assign rel_pick_c1[lane*CELL_W+:CELL_W] = {CELL_W{cnt_rel_pg_hit_c1[lane*NUM_PGS+pg]}};
       end
 
+      assign min_c1 = update(min_c2, adm_pick_c1 & cnt_adm_min_c1, rel_pick_c1 & rel_cm_min);
+
+      assign shared_c1 =
+          update(shared_c2, adm_pick_c1 & cnt_adm_shared_c1, rel_pick_c1 & rel_cm_shared);
+
+      assign hdrm_c1 = update(hdrm_c2, adm_pick_c1 & cnt_adm_hdrm_c1, rel_pick_c1 & rel_cm_hdrm);
+
+      assign ghdrm_c1 =
+          update(ghdrm_c2, adm_pick_c1 & cnt_adm_ghdrm_c1, rel_pick_c1 & rel_cm_ghdrm);
+
+      assign level_c1 =
+          update(level_c2, adm_pick_c1 & cnt_adm_level_c1, rel_pick_c1 & rel_cm_level);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           min_c2 <= {CNT_W{1'b0}};
@@ -246,17 +285,11 @@ module slb_cnt (
           ghdrm_c2 <= {CNT_W{1'b0}};
           level_c2 <= {CNT_W{1'b0}};
         end else begin
-          min_c2 <= update(min_c2, adm_pick_c1 & cnt_adm_min_c1, rel_pick_c1 & cnt_rel_min_c1);
-          shared_c2 <= update(
-              shared_c2, adm_pick_c1 & cnt_adm_shared_c1, rel_pick_c1 & cnt_rel_shared_c1
-          );
-          hdrm_c2 <= update(hdrm_c2, adm_pick_c1 & cnt_adm_hdrm_c1, rel_pick_c1 & cnt_rel_hdrm_c1);
-          ghdrm_c2 <= update(
-              ghdrm_c2, adm_pick_c1 & cnt_adm_ghdrm_c1, rel_pick_c1 & cnt_rel_ghdrm_c1
-          );
-          level_c2 <= update(
-              level_c2, adm_pick_c1 & cnt_adm_level_c1, rel_pick_c1 & cnt_rel_level_c1
-          );
+          min_c2 <= min_c1;
+          shared_c2 <= shared_c1;
+          hdrm_c2 <= hdrm_c1;
+          ghdrm_c2 <= ghdrm_c1;
+          level_c2 <= level_c1;
         end
       end
 
@@ -298,6 +331,7 @@ module slb_cnt (
       wire [NUM_LANES*CELL_W-1:0] adm_pick_c1;
       wire [NUM_LANES*CELL_W-1:0] rel_pick_c1;
       wire wm_clr_c1;
+      wire [CNT_W-1:0] depth_c1;
       reg [CNT_W-1:0] depth_c2;
       reg [CNT_W-1:0] wm_c2;
 
@@ -306,12 +340,13 @@ module slb_cnt (
         assign rel_pick_c1[lane*CELL_W+:CELL_W] = {CELL_W{cnt_rel_q_hit_c1[lane*NUM_QUEUES+queue]}};
       end
 
+      assign depth_c1 = update(depth_c2, adm_pick_c1 & adm_cm_cells, rel_pick_c1 & rel_cm_qcells);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           depth_c2 <= {CNT_W{1'b0}};
         end else begin
-          depth_c2 <=
-              update(depth_c2, adm_pick_c1 & cnt_adm_cells_c1, rel_pick_c1 & cnt_rel_qcells_c1);
+          depth_c2 <= depth_c1;
         end
       end
 
@@ -336,6 +371,7 @@ module slb_cnt (
       wire [NUM_LANES*CELL_W-1:0] adm_pick_c1;
       wire [NUM_LANES*CELL_W-1:0] rel_pick_c1;
       wire wm_clr_c1;
+      wire [CNT_W-1:0] used_c1;
       reg [CNT_W-1:0] used_c2;
       reg [CNT_W-1:0] wm_c2;
 
@@ -344,12 +380,15 @@ module slb_cnt (
         assign rel_pick_c1[lane*CELL_W+:CELL_W] = {CELL_W{rel_cm_pool[lane*POOL_W+:POOL_W] == pool}};
       end
 
+      assign used_c1 =
+          update(used_c2, adm_pick_c1 & cnt_adm_valid_shared_c1,
+              rel_pick_c1 & cnt_rel_valid_shared_c1);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           used_c2 <= {CNT_W{1'b0}};
         end else begin
-          used_c2 <=
-              update(used_c2, adm_pick_c1 & cnt_adm_shared_c1, rel_pick_c1 & cnt_rel_shared_c1);
+          used_c2 <= used_c1;
         end
       end
 
@@ -369,18 +408,25 @@ module slb_cnt (
   endgenerate
 
   // global headroom and buffer total
+  wire [CNT_W-1:0] cnt_ghdrm_used_c1;
+  wire [CNT_W-1:0] cnt_total_c1;
   reg [CNT_W-1:0] cnt_ghdrm_used_c2;
   reg [CNT_W-1:0] cnt_total_c2;
   reg [CNT_W-1:0] cnt_wm_ghdrm_used_c2;
   reg [CNT_W-1:0] cnt_wm_total_c2;
+
+  assign cnt_ghdrm_used_c1 =
+      update(cnt_ghdrm_used_c2, cnt_adm_valid_ghdrm_c1, cnt_rel_valid_ghdrm_c1);
+
+  assign cnt_total_c1 = update(cnt_total_c2, cnt_adm_valid_cells_c1, cnt_rel_valid_total_c1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_ghdrm_used_c2 <= {CNT_W{1'b0}};
       cnt_total_c2 <= {CNT_W{1'b0}};
     end else begin
-      cnt_ghdrm_used_c2 <= update(cnt_ghdrm_used_c2, cnt_adm_ghdrm_c1, cnt_rel_ghdrm_c1);
-      cnt_total_c2 <= update(cnt_total_c2, cnt_adm_cells_c1, cnt_rel_total_c1);
+      cnt_ghdrm_used_c2 <= cnt_ghdrm_used_c1;
+      cnt_total_c2 <= cnt_total_c1;
     end
   end
 

@@ -32,6 +32,8 @@ module slb_rel (
   cm_hdrm,
   cm_ghdrm,
   cm_qcells,
+  cm_level,
+  cm_total,
   rv_valid,
   rv_pg,
   rv_pool,
@@ -89,6 +91,8 @@ module slb_rel (
   output wire [NUM_LANES*CELL_W-1:0] cm_hdrm;
   output wire [NUM_LANES*CELL_W-1:0] cm_ghdrm;
   output wire [NUM_LANES*CELL_W-1:0] cm_qcells;
+  output wire [NUM_LANES*CELL_W-1:0] cm_level;
+  output wire [NUM_LANES*CELL_W-1:0] cm_total;
 
   // release group resolving in R3
   output wire [NUM_LANES-1:0] rv_valid;
@@ -113,19 +117,34 @@ module slb_rel (
   localparam SPAN_PG = 3;
   localparam SPAN_Q = 4;
 
+  // parts of the pg between neighbouring spans, indexed by the inner span
+  localparam NUM_PARTS = 3;
+  localparam NUM_PG_SPANS = NUM_PARTS + 1;
+  localparam PART_HDRM = SPAN_G;
+  localparam PART_SHARED = SPAN_GH;
+  localparam PART_MIN = SPAN_GHS;
+
   // a lane drains min(n, max(left, 0)) of a span, where left is what the span
   // holds less the lengths of the earlier lanes on it, so the lanes of a
   // group need no chain between them
   localparam READ_W = 10;
   localparam [READ_W-1:0] READ_MAX = {READ_W{1'b1}};
   localparam SUM_W = READ_W + 4;
-  localparam LEFT_W = 10;
+  localparam LEFT_W = 12;
+  localparam DELTA_W = 11;
 
-  // reads and lefts saturate early, because the groups in flight move a span
-  // by at most 2 x 189 cells in R2 and 189 in R3, and a saturated left still
-  // drains the whole packet
-  localparam [SUM_W-1:0] LEFT_CAP_SUM = 255;
-  localparam [LEFT_W-1:0] LEFT_CAP = 255;
+  // constants that complete the negation of the inverted terms of each sum
+  localparam [DELTA_W-1:0] DELTA_ONES = 3 * NUM_LANES;
+  localparam [LEFT_W-1:0] LEFT_ONES = NUM_LANES;
+  localparam [LEFT_W-1:0] LEFT_ONE = 1;
+  localparam [CELL_W-1:0] CELL_ONE = 1;
+
+  // R2 saturates the sum of the reads, before the groups in flight and the
+  // earlier lanes move it by at most 504 cells down and 378 up, and R3 by 189
+  // more each way, so a saturated left still drains the whole packet and stays
+  // inside LEFT_W bits; a read that saturates takes the sum to the cap
+  localparam [SUM_W-1:0] LEFT_CAP_SUM = 1023;
+  localparam [LEFT_W-1:0] LEFT_CAP = 1023;
   localparam [LEFT_W-1:0] LEFT_N_CAP = LEFT_CAP - MAX_CELLS;
 
   // cells of the earlier lanes of a group on the same queue
@@ -217,6 +236,80 @@ module slb_rel (
     end
   end
 
+  // cells of each admission on adm_cm that fall in each span, formed once for
+  // R1, R2 and R3, which read the bus in the same clock for different groups
+  wire [NUM_LANES*NUM_SPANS*CELL_W-1:0] rel_adm_cells;
+
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_adm
+      for (span = 0; span < NUM_SPANS; span = span + 1) begin : g_span
+        assign rel_adm_cells[(lane*NUM_SPANS+span)*CELL_W+:CELL_W] =
+            {CELL_W{adm_cm_valid[lane] && (span == SPAN_Q ||
+                    in_span(span, adm_cm_bucket[lane*BUCKET_W+:BUCKET_W]))}} &
+            adm_cm_cells[lane*CELL_W+:CELL_W];
+      end
+    end
+  endgenerate
+
+  // R3 registers of release group t-2 and t-3, forwarded into R1, R2 and R3
+  reg [NUM_LANES-1:0] rel_good_r2;
+  reg [NUM_LANES*PG_W-1:0] rel_pg_r2;
+  reg [NUM_LANES*QUEUE_W-1:0] rel_queue_r2;
+  reg [NUM_LANES-1:0] rel_good_r3;
+  reg [NUM_LANES*PG_W-1:0] rel_pg_r3;
+  reg [NUM_LANES*QUEUE_W-1:0] rel_queue_r3;
+  reg [NUM_LANES*NUM_SPANS*CELL_W-1:0] rel_drain_r3;
+
+  // R1 matches each lane against the groups that R2 forwards: group t-3,
+  // whose cells R2 takes from copies of adm_cm and of the R3 drains, group t-2
+  // on adm_rv and in the R2 registers, and the earlier lanes of its own group
+  wire [NUM_LANES*NUM_LANES-1:0] rel_old_adm_pg_hit_c1;
+  wire [NUM_LANES*NUM_LANES-1:0] rel_old_adm_q_hit_c1;
+  wire [NUM_LANES*NUM_LANES-1:0] rel_old_own_pg_hit_c1;
+  wire [NUM_LANES*NUM_LANES-1:0] rel_old_own_q_hit_c1;
+  wire [NUM_LANES*NUM_LANES-1:0] rel_fwd_adm_pg_hit_c1;
+  wire [NUM_LANES*NUM_LANES-1:0] rel_fwd_adm_q_hit_c1;
+  wire [NUM_LANES*NUM_LANES-1:0] rel_fwd_own_pg_hit_c1;
+  wire [NUM_LANES*NUM_LANES-1:0] rel_fwd_own_q_hit_c1;
+  wire [NUM_LANES*NUM_LANES-1:0] rel_ahead_pg_hit_c1;
+  wire [NUM_LANES*NUM_LANES-1:0] rel_ahead_q_hit_c1;
+
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_match
+      wire [PG_W-1:0] pg = rel_pg_c1[lane*PG_W+:PG_W];
+      wire [QUEUE_W-1:0] queue = rel_queue_c1[lane*QUEUE_W+:QUEUE_W];
+
+      genvar other;
+
+      for (other = 0; other < NUM_LANES; other = other + 1) begin : g_hit
+        localparam HIT = lane * NUM_LANES + other;
+
+        // group t-3
+        assign rel_old_adm_pg_hit_c1[HIT] = adm_cm_pg[other*PG_W+:PG_W] == pg;
+        assign rel_old_adm_q_hit_c1[HIT] = adm_cm_queue[other*QUEUE_W+:QUEUE_W] == queue;
+        assign rel_old_own_pg_hit_c1[HIT] = rel_good_r3[other] &&
+            rel_pg_r3[other*PG_W+:PG_W] == pg;
+        assign rel_old_own_q_hit_c1[HIT] = rel_good_r3[other] &&
+            rel_queue_r3[other*QUEUE_W+:QUEUE_W] == queue;
+
+        // group t-2
+        assign rel_fwd_adm_pg_hit_c1[HIT] = adm_rv_valid[other] &&
+            adm_rv_pg[other*PG_W+:PG_W] == pg;
+        assign rel_fwd_adm_q_hit_c1[HIT] = adm_rv_valid[other] &&
+            adm_rv_queue[other*QUEUE_W+:QUEUE_W] == queue;
+        assign rel_fwd_own_pg_hit_c1[HIT] = rel_good_r2[other] &&
+            rel_pg_r2[other*PG_W+:PG_W] == pg;
+        assign rel_fwd_own_q_hit_c1[HIT] = rel_good_r2[other] &&
+            rel_queue_r2[other*QUEUE_W+:QUEUE_W] == queue;
+
+        // earlier lanes
+        assign rel_ahead_pg_hit_c1[HIT] = other < lane && rel_pg_c1[other*PG_W+:PG_W] == pg;
+        assign rel_ahead_q_hit_c1[HIT] = other < lane &&
+            rel_queue_c1[other*QUEUE_W+:QUEUE_W] == queue;
+      end
+    end
+  endgenerate
+
   reg [NUM_LANES-1:0] rel_take_r1;
   reg [NUM_LANES-1:0] rel_good_r1;
   reg [NUM_LANES*CELL_W-1:0] rel_cells_r1;
@@ -228,17 +321,22 @@ module slb_rel (
   reg [NUM_LANES*READ_W-1:0] rel_rd_hdrm_r1;
   reg [NUM_LANES*READ_W-1:0] rel_rd_ghdrm_r1;
   reg [NUM_LANES*READ_W-1:0] rel_rd_q_r1;
+  reg [NUM_LANES*NUM_LANES-1:0] rel_old_adm_pg_hit_r1;
+  reg [NUM_LANES*NUM_LANES-1:0] rel_old_adm_q_hit_r1;
+  reg [NUM_LANES*NUM_LANES-1:0] rel_old_own_pg_hit_r1;
+  reg [NUM_LANES*NUM_LANES-1:0] rel_old_own_q_hit_r1;
+  reg [NUM_LANES*NUM_LANES-1:0] rel_ahead_pg_hit_r1;
+  reg [NUM_LANES*NUM_LANES-1:0] rel_ahead_q_hit_r1;
+  reg [NUM_LANES*NUM_SPANS*CELL_W-1:0] rel_adm_old_cells_r1;
+  reg [NUM_LANES*NUM_SPANS*CELL_W-1:0] rel_drain_old_r1;
+  reg [NUM_LANES*NUM_LANES-1:0] rel_fwd_adm_pg_hit_r1;
+  reg [NUM_LANES*NUM_LANES-1:0] rel_fwd_adm_q_hit_r1;
+  reg [NUM_LANES*NUM_LANES-1:0] rel_fwd_own_pg_hit_r1;
+  reg [NUM_LANES*NUM_LANES-1:0] rel_fwd_own_q_hit_r1;
   reg [NUM_LANES*AHEAD_W-1:0] rel_ahead_r1;
   reg [NUM_LANES*QUEUE_W-1:0] rel_deq_queue_r1;
   reg [NUM_LANES-1:0] rel_ect_r1;
   reg [NUM_LANES-1:0] rel_discard_r1;
-
-  // admission commits one clock older than adm_cm
-  reg [NUM_LANES-1:0] rel_adm_old_valid_r1;
-  reg [NUM_LANES*PG_W-1:0] rel_adm_old_pg_r1;
-  reg [NUM_LANES*QUEUE_W-1:0] rel_adm_old_queue_r1;
-  reg [NUM_LANES*BUCKET_W-1:0] rel_adm_old_bucket_r1;
-  reg [NUM_LANES*CELL_W-1:0] rel_adm_old_cells_r1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,15 +351,22 @@ module slb_rel (
       rel_rd_hdrm_r1 <= {(NUM_LANES * READ_W) {1'b0}};
       rel_rd_ghdrm_r1 <= {(NUM_LANES * READ_W) {1'b0}};
       rel_rd_q_r1 <= {(NUM_LANES * READ_W) {1'b0}};
+      rel_old_adm_pg_hit_r1 <= {(NUM_LANES * NUM_LANES) {1'b0}};
+      rel_old_adm_q_hit_r1 <= {(NUM_LANES * NUM_LANES) {1'b0}};
+      rel_old_own_pg_hit_r1 <= {(NUM_LANES * NUM_LANES) {1'b0}};
+      rel_old_own_q_hit_r1 <= {(NUM_LANES * NUM_LANES) {1'b0}};
+      rel_ahead_pg_hit_r1 <= {(NUM_LANES * NUM_LANES) {1'b0}};
+      rel_ahead_q_hit_r1 <= {(NUM_LANES * NUM_LANES) {1'b0}};
+      rel_adm_old_cells_r1 <= {(NUM_LANES * NUM_SPANS * CELL_W) {1'b0}};
+      rel_drain_old_r1 <= {(NUM_LANES * NUM_SPANS * CELL_W) {1'b0}};
+      rel_fwd_adm_pg_hit_r1 <= {(NUM_LANES * NUM_LANES) {1'b0}};
+      rel_fwd_adm_q_hit_r1 <= {(NUM_LANES * NUM_LANES) {1'b0}};
+      rel_fwd_own_pg_hit_r1 <= {(NUM_LANES * NUM_LANES) {1'b0}};
+      rel_fwd_own_q_hit_r1 <= {(NUM_LANES * NUM_LANES) {1'b0}};
       rel_ahead_r1 <= {(NUM_LANES * AHEAD_W) {1'b0}};
       rel_deq_queue_r1 <= {(NUM_LANES * QUEUE_W) {1'b1}};
       rel_ect_r1 <= {NUM_LANES{1'b0}};
       rel_discard_r1 <= {NUM_LANES{1'b0}};
-      rel_adm_old_valid_r1 <= {NUM_LANES{1'b0}};
-      rel_adm_old_pg_r1 <= {(NUM_LANES * PG_W) {1'b0}};
-      rel_adm_old_queue_r1 <= {(NUM_LANES * QUEUE_W) {1'b0}};
-      rel_adm_old_bucket_r1 <= {(NUM_LANES * BUCKET_W) {1'b0}};
-      rel_adm_old_cells_r1 <= {(NUM_LANES * CELL_W) {1'b0}};
     end else begin
       rel_take_r1 <= rel_take_c1;
       rel_good_r1 <= rel_good_c1;
@@ -274,53 +379,52 @@ module slb_rel (
       rel_rd_hdrm_r1 <= rel_rd_hdrm_c1;
       rel_rd_ghdrm_r1 <= rel_rd_ghdrm_c1;
       rel_rd_q_r1 <= rel_rd_q_c1;
+      rel_old_adm_pg_hit_r1 <= rel_old_adm_pg_hit_c1;
+      rel_old_adm_q_hit_r1 <= rel_old_adm_q_hit_c1;
+      rel_old_own_pg_hit_r1 <= rel_old_own_pg_hit_c1;
+      rel_old_own_q_hit_r1 <= rel_old_own_q_hit_c1;
+      rel_ahead_pg_hit_r1 <= rel_ahead_pg_hit_c1;
+      rel_ahead_q_hit_r1 <= rel_ahead_q_hit_c1;
+      rel_adm_old_cells_r1 <= rel_adm_cells;
+      rel_drain_old_r1 <= rel_drain_r3;
+      rel_fwd_adm_pg_hit_r1 <= rel_fwd_adm_pg_hit_c1;
+      rel_fwd_adm_q_hit_r1 <= rel_fwd_adm_q_hit_c1;
+      rel_fwd_own_pg_hit_r1 <= rel_fwd_own_pg_hit_c1;
+      rel_fwd_own_q_hit_r1 <= rel_fwd_own_q_hit_c1;
       rel_ahead_r1 <= rel_ahead_c1;
       rel_deq_queue_r1 <= rel_queue_c1;
       rel_ect_r1 <= req_ect;
       rel_discard_r1 <= req_discard;
-      rel_adm_old_valid_r1 <= adm_cm_valid;
-      rel_adm_old_pg_r1 <= adm_cm_pg;
-      rel_adm_old_queue_r1 <= adm_cm_queue;
-      rel_adm_old_bucket_r1 <= adm_cm_bucket;
-      rel_adm_old_cells_r1 <= adm_cm_cells;
     end
   end
 
-  // R3 and R4 registers, forwarded back into R2 and R3
-  reg [NUM_LANES-1:0] rel_good_r3;
-  reg [NUM_LANES*PG_W-1:0] rel_pg_r3;
-  reg [NUM_LANES*QUEUE_W-1:0] rel_queue_r3;
-  reg [NUM_LANES*NUM_SPANS*CELL_W-1:0] rel_drain_r3;
-  reg [NUM_LANES-1:0] rel_good_r4;
-  reg [NUM_LANES*PG_W-1:0] rel_pg_r4;
-  reg [NUM_LANES*QUEUE_W-1:0] rel_queue_r4;
-  reg [NUM_LANES*NUM_SPANS*CELL_W-1:0] rel_drain_r4;
-
-  // R2: forward the groups presented three and two clocks back
+  // R2: the reads plus the R1 sum and group t-2
   wire [NUM_LANES*NUM_SPANS*LEFT_W-1:0] rel_left_c2;
   wire [NUM_LANES*NUM_SPANS*LEFT_W-1:0] rel_left_n_c2;
+  wire [NUM_LANES*NUM_SPANS*DELTA_W-1:0] rel_delta_c2;
   wire [NUM_LANES*NUM_LANES-1:0] rel_adm_pg_hit_c2;
   wire [NUM_LANES*NUM_LANES-1:0] rel_adm_q_hit_c2;
   wire [NUM_LANES*NUM_LANES-1:0] rel_own_pg_hit_c2;
   wire [NUM_LANES*NUM_LANES-1:0] rel_own_q_hit_c2;
 
   reg [NUM_LANES-1:0] rel_take_r2;
-  reg [NUM_LANES-1:0] rel_good_r2;
   reg [NUM_LANES*CELL_W-1:0] rel_cells_r2;
-  reg [NUM_LANES*PG_W-1:0] rel_pg_r2;
-  reg [NUM_LANES*QUEUE_W-1:0] rel_queue_r2;
   reg [NUM_LANES*POOL_W-1:0] rel_pool_r2;
 
   generate
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_r2
       wire [PG_W-1:0] pg = rel_pg_r1[lane*PG_W+:PG_W];
       wire [QUEUE_W-1:0] queue = rel_queue_r1[lane*QUEUE_W+:QUEUE_W];
-      wire [CELL_W-1:0] cells = rel_cells_r1[lane*CELL_W+:CELL_W];
       wire [READ_W-1:0] rd_g = rel_rd_ghdrm_r1[lane*READ_W+:READ_W];
       wire [READ_W-1:0] rd_h = rel_rd_hdrm_r1[lane*READ_W+:READ_W];
       wire [READ_W-1:0] rd_s = rel_rd_shared_r1[lane*READ_W+:READ_W];
       wire [READ_W-1:0] rd_m = rel_rd_min_r1[lane*READ_W+:READ_W];
       wire [READ_W-1:0] rd_q = rel_rd_q_r1[lane*READ_W+:READ_W];
+      wire [CELL_W-1:0] cells = rel_cells_r1[lane*CELL_W+:CELL_W];
+      wire [4*SUM_W-1:0] pg_reads = {
+        {(SUM_W - READ_W) {1'b0}}, rd_m, {(SUM_W - READ_W) {1'b0}}, rd_s,
+        {(SUM_W - READ_W) {1'b0}}, rd_h, {(SUM_W - READ_W) {1'b0}}, rd_g
+      };
 
       genvar other;
 
@@ -337,98 +441,101 @@ module slb_rel (
       end
 
       for (span = 0; span < NUM_SPANS; span = span + 1) begin : g_span
-        reg [SUM_W-1:0] base;
-        reg [SUM_W-1:0] sum;
-        reg [LEFT_W-1:0] sum_n;
-        reg hit;
-        reg saturated;
-        reg [LEFT_W-1:0] left;
-        reg [LEFT_W-1:0] left_n;
-        integer src;
+        localparam NUM_READS = (span == SPAN_Q) ? 1 : span + 1;
+        wire [NUM_READS*SUM_W-1:0] reads;
+        wire [NUM_READS*LEFT_W-1:0] reads_n;
+        wire [5*NUM_LANES*DELTA_W-1:0] group;
+        wire [SUM_W-1:0] sum;
+        wire [LEFT_W-1:0] sum_n;
+        wire saturated;
+        genvar read;
 
-        always @* begin
-          case (span)
-            SPAN_G: base = {{(SUM_W - READ_W) {1'b0}}, rd_g};
-            SPAN_GH: base = {{(SUM_W - READ_W) {1'b0}}, rd_g} + {{(SUM_W - READ_W) {1'b0}}, rd_h};
-            SPAN_GHS:
-            base = {{(SUM_W - READ_W) {1'b0}}, rd_g} + {{(SUM_W - READ_W) {1'b0}}, rd_h} +
-                {{(SUM_W - READ_W) {1'b0}}, rd_s};
-            SPAN_PG:
-            base = {{(SUM_W - READ_W) {1'b0}}, rd_g} + {{(SUM_W - READ_W) {1'b0}}, rd_h} +
-                {{(SUM_W - READ_W) {1'b0}}, rd_s} + {{(SUM_W - READ_W) {1'b0}}, rd_m};
-            default: base = {{(SUM_W - READ_W) {1'b0}}, rd_q};
-          endcase
-
-          sum = base;
-          for (src = 0; src < NUM_LANES; src = src + 1) begin
-            // admission groups t-2 and t-3
-            if (span == SPAN_Q) begin
-              hit = adm_cm_valid[src] && adm_cm_queue[src*QUEUE_W+:QUEUE_W] == queue;
-            end else begin
-              hit = adm_cm_valid[src] && adm_cm_pg[src*PG_W+:PG_W] == pg &&
-                in_span(span, adm_cm_bucket[src*BUCKET_W+:BUCKET_W]);
-            end
-            if (hit) begin
-              sum = sum + {{(SUM_W - CELL_W) {1'b0}}, adm_cm_cells[src*CELL_W+:CELL_W]};
-            end
-
-            if (span == SPAN_Q) begin
-              hit = rel_adm_old_valid_r1[src] &&
-                  rel_adm_old_queue_r1[src*QUEUE_W+:QUEUE_W] == queue;
-            end else begin
-              hit = rel_adm_old_valid_r1[src] && rel_adm_old_pg_r1[src*PG_W+:PG_W] == pg &&
-                in_span(span, rel_adm_old_bucket_r1[src*BUCKET_W+:BUCKET_W]);
-            end
-            if (hit) begin
-              sum = sum + {{(SUM_W - CELL_W) {1'b0}}, rel_adm_old_cells_r1[src*CELL_W+:CELL_W]};
-            end
-
-            // release groups t-2 and t-3
-            if (span == SPAN_Q) begin
-              hit = rel_good_r3[src] && rel_queue_r3[src*QUEUE_W+:QUEUE_W] == queue;
-            end else begin
-              hit = rel_good_r3[src] && rel_pg_r3[src*PG_W+:PG_W] == pg;
-            end
-            if (hit) begin
-              sum = sum - {{(SUM_W - CELL_W) {1'b0}},
-                           rel_drain_r3[(src*NUM_SPANS+span)*CELL_W+:CELL_W]};
-            end
-
-            if (span == SPAN_Q) begin
-              hit = rel_good_r4[src] && rel_queue_r4[src*QUEUE_W+:QUEUE_W] == queue;
-            end else begin
-              hit = rel_good_r4[src] && rel_pg_r4[src*PG_W+:PG_W] == pg;
-            end
-            if (hit) begin
-              sum = sum - {{(SUM_W - CELL_W) {1'b0}},
-                           rel_drain_r4[(src*NUM_SPANS+span)*CELL_W+:CELL_W]};
-            end
-
-            // earlier lanes of this group
-            if (span == SPAN_Q) begin
-              hit = src < lane && rel_queue_r1[src*QUEUE_W+:QUEUE_W] == queue;
-            end else begin
-              hit = src < lane && rel_pg_r1[src*PG_W+:PG_W] == pg;
-            end
-            if (hit) begin
-              sum = sum - {{(SUM_W - CELL_W) {1'b0}}, rel_cells_r1[src*CELL_W+:CELL_W]};
-            end
-          end
-          sum_n = sum[LEFT_W-1:0] - {{(LEFT_W - CELL_W) {1'b0}}, cells};
-
-          saturated = !sum[SUM_W-1] && sum >= LEFT_CAP_SUM;
-          left = saturated ? LEFT_CAP : sum[LEFT_W-1:0];
-          left_n = saturated ? LEFT_N_CAP : sum_n;
+        if (span == SPAN_Q) begin : g_queue
+          assign reads = {{(SUM_W - READ_W) {1'b0}}, rd_q};
+        end else begin : g_pg
+          assign reads = pg_reads[NUM_READS*SUM_W-1:0];
         end
 
-        assign rel_left_c2[(lane*NUM_SPANS+span)*LEFT_W+:LEFT_W]   = left;
-        assign rel_left_n_c2[(lane*NUM_SPANS+span)*LEFT_W+:LEFT_W] = left_n;
+        // the reads saturate as one sum; left_n also takes the lane's own
+        // length, and only its low bits are kept, so its sum is narrower
+        for (read = 0; read < NUM_READS; read = read + 1) begin : g_read
+          assign reads_n[read*LEFT_W+:LEFT_W] = reads[read*SUM_W+:LEFT_W];
+        end
+
+        slb_sum #(
+          .NUM_TERMS(NUM_READS),
+          .WIDTH(SUM_W)
+        ) u_sum (
+          .terms(reads),
+          .total(sum)
+        );
+
+        slb_sum #(
+          .NUM_TERMS(NUM_READS + 2),
+          .WIDTH(LEFT_W)
+        ) u_sum_n (
+          .terms({LEFT_ONE, ~{{(LEFT_W - CELL_W) {1'b0}}, cells}, reads_n}),
+          .total(sum_n)
+        );
+
+        assign saturated = sum >= LEFT_CAP_SUM;
+        assign rel_left_c2[(lane*NUM_SPANS+span)*LEFT_W+:LEFT_W] =
+            saturated ? LEFT_CAP : sum[LEFT_W-1:0];
+        assign rel_left_n_c2[(lane*NUM_SPANS+span)*LEFT_W+:LEFT_W] =
+            saturated ? LEFT_N_CAP : sum_n;
+
+        // groups t-3 and t-2 and the earlier lanes, kept apart from the
+        // saturating sum; a subtracted term enters inverted and the constant
+        // term adds the ones that complete its negation
+        for (other = 0; other < NUM_LANES; other = other + 1) begin : g_src
+          localparam HIT = lane * NUM_LANES + other;
+          localparam TERM = 5 * other;
+          wire old_add_hit;
+          wire old_sub_hit;
+          wire ahead_hit;
+          wire add_hit;
+          wire sub_hit;
+
+          if (span == SPAN_Q) begin : g_queue
+            assign old_add_hit = rel_old_adm_q_hit_r1[HIT];
+            assign old_sub_hit = rel_old_own_q_hit_r1[HIT];
+            assign ahead_hit = rel_ahead_q_hit_r1[HIT];
+            assign add_hit = rel_fwd_adm_q_hit_r1[HIT];
+            assign sub_hit = rel_fwd_own_q_hit_r1[HIT];
+          end else begin : g_pg
+            assign old_add_hit = rel_old_adm_pg_hit_r1[HIT];
+            assign old_sub_hit = rel_old_own_pg_hit_r1[HIT];
+            assign ahead_hit = rel_ahead_pg_hit_r1[HIT];
+            assign add_hit = rel_fwd_adm_pg_hit_r1[HIT];
+            assign sub_hit = rel_fwd_own_pg_hit_r1[HIT];
+          end
+
+          assign group[TERM*DELTA_W+:DELTA_W] = {{(DELTA_W - CELL_W) {1'b0}},
+              {CELL_W{old_add_hit}} & rel_adm_old_cells_r1[(other*NUM_SPANS+span)*CELL_W+:CELL_W]};
+          assign group[(TERM+1)*DELTA_W+:DELTA_W] = ~{{(DELTA_W - CELL_W) {1'b0}},
+              {CELL_W{old_sub_hit}} & rel_drain_old_r1[(other*NUM_SPANS+span)*CELL_W+:CELL_W]};
+          assign group[(TERM+2)*DELTA_W+:DELTA_W] = ~{{(DELTA_W - CELL_W) {1'b0}},
+              {CELL_W{ahead_hit}} & rel_cells_r1[other*CELL_W+:CELL_W]};
+          assign group[(TERM+3)*DELTA_W+:DELTA_W] = {{(DELTA_W - CELL_W) {1'b0}},
+              {CELL_W{add_hit}} & rel_adm_cells[(other*NUM_SPANS+span)*CELL_W+:CELL_W]};
+          assign group[(TERM+4)*DELTA_W+:DELTA_W] = ~{{(DELTA_W - CELL_W) {1'b0}},
+              {CELL_W{sub_hit}} & rel_drain_r3[(other*NUM_SPANS+span)*CELL_W+:CELL_W]};
+        end
+
+        slb_sum #(
+          .NUM_TERMS(5 * NUM_LANES + 1),
+          .WIDTH(DELTA_W)
+        ) u_delta (
+          .terms({DELTA_ONES, group}),
+          .total(rel_delta_c2[(lane*NUM_SPANS+span)*DELTA_W+:DELTA_W])
+        );
       end
     end
   endgenerate
 
   reg [NUM_LANES*NUM_SPANS*LEFT_W-1:0] rel_left_r2;
   reg [NUM_LANES*NUM_SPANS*LEFT_W-1:0] rel_left_n_r2;
+  reg [NUM_LANES*NUM_SPANS*DELTA_W-1:0] rel_delta_r2;
   reg [NUM_LANES*NUM_LANES-1:0] rel_adm_pg_hit_r2;
   reg [NUM_LANES*NUM_LANES-1:0] rel_adm_q_hit_r2;
   reg [NUM_LANES*NUM_LANES-1:0] rel_own_pg_hit_r2;
@@ -448,6 +555,7 @@ module slb_rel (
       rel_pool_r2 <= {(NUM_LANES * POOL_W) {1'b0}};
       rel_left_r2 <= {(NUM_LANES * NUM_SPANS * LEFT_W) {1'b0}};
       rel_left_n_r2 <= {(NUM_LANES * NUM_SPANS * LEFT_W) {1'b0}};
+      rel_delta_r2 <= {(NUM_LANES * NUM_SPANS * DELTA_W) {1'b0}};
       rel_adm_pg_hit_r2 <= {(NUM_LANES * NUM_LANES) {1'b0}};
       rel_adm_q_hit_r2 <= {(NUM_LANES * NUM_LANES) {1'b0}};
       rel_own_pg_hit_r2 <= {(NUM_LANES * NUM_LANES) {1'b0}};
@@ -465,6 +573,7 @@ module slb_rel (
       rel_pool_r2 <= rel_pool_r1;
       rel_left_r2 <= rel_left_c2;
       rel_left_n_r2 <= rel_left_n_c2;
+      rel_delta_r2 <= rel_delta_c2;
       rel_adm_pg_hit_r2 <= rel_adm_pg_hit_c2;
       rel_adm_q_hit_r2 <= rel_adm_q_hit_c2;
       rel_own_pg_hit_r2 <= rel_own_pg_hit_c2;
@@ -483,75 +592,129 @@ module slb_rel (
   // R3: add admission group t-1, take out release group t-1, clamp each span
   // to the lane's length
   wire [NUM_LANES*NUM_SPANS*CELL_W-1:0] rel_drain_c3;
-  wire [NUM_LANES-1:0] rel_short_c3;
+  wire [NUM_LANES*NUM_SPANS-1:0] rel_empty_c3;
+  wire [NUM_LANES*NUM_SPANS-1:0] rel_short_c3;
+  wire [NUM_LANES*NUM_PG_SPANS*CELL_W-1:0] rel_low_c3;
 
   generate
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_r3
       wire [CELL_W-1:0] cells = rel_cells_r2[lane*CELL_W+:CELL_W];
-      wire [NUM_SPANS-1:0] short;
+
+      genvar other;
 
       for (span = 0; span < NUM_SPANS; span = span + 1) begin : g_span
-        reg [LEFT_W-1:0] left;
-        reg [LEFT_W-1:0] left_n;
-        reg [CELL_W-1:0] add;
-        reg [CELL_W-1:0] sub;
-        reg [CELL_W-1:0] drain;
-        integer src;
+        wire [DELTA_W-1:0] delta_r2 = rel_delta_r2[(lane*NUM_SPANS+span)*DELTA_W+:DELTA_W];
+        wire [LEFT_W-1:0] delta = {{(LEFT_W - DELTA_W) {delta_r2[DELTA_W-1]}}, delta_r2};
+        wire [2*NUM_LANES*LEFT_W-1:0] group;
+        wire [LEFT_W-1:0] left;
+        wire [LEFT_W-1:0] left_n;
 
-        always @* begin
-          left   = rel_left_r2[(lane*NUM_SPANS+span)*LEFT_W+:LEFT_W];
-          left_n = rel_left_n_r2[(lane*NUM_SPANS+span)*LEFT_W+:LEFT_W];
-          for (src = 0; src < NUM_LANES; src = src + 1) begin
-            if (span == SPAN_Q) begin
-              add = {CELL_W{rel_adm_q_hit_r2[lane*NUM_LANES+src] && adm_cm_valid[src]}} &
-                  adm_cm_cells[src*CELL_W+:CELL_W];
-              sub = {CELL_W{rel_own_q_hit_r2[lane*NUM_LANES+src]}} &
-                  rel_drain_r3[(src*NUM_SPANS+span)*CELL_W+:CELL_W];
-            end else begin
-              add = {CELL_W{rel_adm_pg_hit_r2[lane*NUM_LANES+src] && adm_cm_valid[src] &&
-                            in_span(span, adm_cm_bucket[src*BUCKET_W+:BUCKET_W])}} &
-                adm_cm_cells[src*CELL_W+:CELL_W];
-              sub = {CELL_W{rel_own_pg_hit_r2[lane*NUM_LANES+src]}} &
-                  rel_drain_r3[(src*NUM_SPANS+span)*CELL_W+:CELL_W];
-            end
-            left = left + {{(LEFT_W - CELL_W) {1'b0}}, add} - {{(LEFT_W - CELL_W) {1'b0}}, sub};
-            left_n = left_n + {{(LEFT_W - CELL_W) {1'b0}}, add} - {{(LEFT_W - CELL_W) {1'b0}}, sub};
+        for (other = 0; other < NUM_LANES; other = other + 1) begin : g_src
+          wire add_hit;
+          wire sub_hit;
+
+          if (span == SPAN_Q) begin : g_queue
+            assign add_hit = rel_adm_q_hit_r2[lane*NUM_LANES+other];
+            assign sub_hit = rel_own_q_hit_r2[lane*NUM_LANES+other];
+          end else begin : g_pg
+            assign add_hit = rel_adm_pg_hit_r2[lane*NUM_LANES+other];
+            assign sub_hit = rel_own_pg_hit_r2[lane*NUM_LANES+other];
           end
 
-          // clamp to the length
-          if (left[LEFT_W-1]) begin
-            drain = {CELL_W{1'b0}};
-          end else if (left_n[LEFT_W-1]) begin
-            drain = left[CELL_W-1:0];
-          end else begin
-            drain = cells;
-          end
+          assign group[(2*other)*LEFT_W+:LEFT_W] = {{(LEFT_W - CELL_W) {1'b0}},
+              {CELL_W{add_hit}} & rel_adm_cells[(other*NUM_SPANS+span)*CELL_W+:CELL_W]};
+          assign group[(2*other+1)*LEFT_W+:LEFT_W] = ~{{(LEFT_W - CELL_W) {1'b0}},
+              {CELL_W{sub_hit}} & rel_drain_r3[(other*NUM_SPANS+span)*CELL_W+:CELL_W]};
         end
 
-        assign short[span] = left_n[LEFT_W-1];
-        assign rel_drain_c3[(lane*NUM_SPANS+span)*CELL_W+:CELL_W] = drain;
-      end
+        slb_sum #(
+          .NUM_TERMS(2 * NUM_LANES + 3),
+          .WIDTH(LEFT_W)
+        ) u_left (
+          .terms({LEFT_ONES, delta, rel_left_r2[(lane*NUM_SPANS+span)*LEFT_W+:LEFT_W], group}),
+          .total(left)
+        );
 
-      assign rel_short_c3[lane] = short[SPAN_PG] || short[SPAN_Q];
+        slb_sum #(
+          .NUM_TERMS(2 * NUM_LANES + 3),
+          .WIDTH(LEFT_W)
+        ) u_left_n (
+          .terms({LEFT_ONES, delta, rel_left_n_r2[(lane*NUM_SPANS+span)*LEFT_W+:LEFT_W], group}),
+          .total(left_n)
+        );
+
+        // clamp to the length
+        assign rel_empty_c3[lane*NUM_SPANS+span] = left[LEFT_W-1];
+        assign rel_short_c3[lane*NUM_SPANS+span] = left_n[LEFT_W-1];
+        if (span != SPAN_Q) begin : g_low
+          assign rel_low_c3[(lane*NUM_PG_SPANS+span)*CELL_W+:CELL_W] = left[CELL_W-1:0];
+        end
+        assign rel_drain_c3[(lane*NUM_SPANS+span)*CELL_W+:CELL_W] =
+            left[LEFT_W-1] ? {CELL_W{1'b0}} : left_n[LEFT_W-1] ? left[CELL_W-1:0] : cells;
+      end
     end
   endgenerate
 
-  // parts of each lane's drain
-  reg [NUM_LANES*CELL_W-1:0] rel_drain_hdrm_c3;
-  reg [NUM_LANES*CELL_W-1:0] rel_drain_shared_c3;
-  reg [NUM_LANES*CELL_W-1:0] rel_drain_min_c3;
+  // part of a counter between an outer and an inner span, the outer drain
+  // less the inner one; the differences are taken from the low bits of left,
+  // which come before its sign, by adders of their own, and the clamp cases
+  // only select
+  wire [NUM_LANES*NUM_PARTS*CELL_W-1:0] rel_part_c3;
   reg [NUM_LANES-1:0] rel_uflow_c3;
+
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_part
+      wire [CELL_W-1:0] cells = rel_cells_r2[lane*CELL_W+:CELL_W];
+
+      for (span = 0; span < NUM_PARTS; span = span + 1) begin : g_span
+        localparam INNER = lane * NUM_SPANS + span;
+        localparam OUTER = INNER + 1;
+        localparam INNER_LOW = lane * NUM_PG_SPANS + span;
+        wire [CELL_W-1:0] inner_low = rel_low_c3[INNER_LOW*CELL_W+:CELL_W];
+        wire [CELL_W-1:0] outer_low = rel_low_c3[(INNER_LOW+1)*CELL_W+:CELL_W];
+        wire [CELL_W-1:0] between;
+        wire [CELL_W-1:0] rest;
+        reg [CELL_W-1:0] part;
+
+        slb_sum #(
+          .NUM_TERMS(3),
+          .WIDTH(CELL_W)
+        ) u_between (
+          .terms({CELL_ONE, ~inner_low, outer_low}),
+          .total(between)
+        );
+
+        slb_sum #(
+          .NUM_TERMS(3),
+          .WIDTH(CELL_W)
+        ) u_rest (
+          .terms({CELL_ONE, ~inner_low, cells}),
+          .total(rest)
+        );
+
+        always @* begin
+          if (rel_empty_c3[OUTER]) begin
+            part = {CELL_W{1'b0}};
+          end else if (rel_short_c3[OUTER]) begin
+            part = rel_empty_c3[INNER] ? outer_low : between;
+          end else if (rel_empty_c3[INNER]) begin
+            part = cells;
+          end else if (rel_short_c3[INNER]) begin
+            part = rest;
+          end else begin
+            part = {CELL_W{1'b0}};
+          end
+        end
+
+        assign rel_part_c3[(span*NUM_LANES+lane)*CELL_W+:CELL_W] = part;
+      end
+    end
+  endgenerate
 
   always @* begin
     for (i = 0; i < NUM_LANES; i = i + 1) begin
-      rel_drain_hdrm_c3[i*CELL_W+:CELL_W] = rel_drain_c3[(i*NUM_SPANS+SPAN_GH)*CELL_W+:CELL_W] -
-          rel_drain_c3[(i*NUM_SPANS+SPAN_G)*CELL_W+:CELL_W];
-      rel_drain_shared_c3[i*CELL_W+:CELL_W] =
-          rel_drain_c3[(i*NUM_SPANS+SPAN_GHS)*CELL_W+:CELL_W] -
-          rel_drain_c3[(i*NUM_SPANS+SPAN_GH)*CELL_W+:CELL_W];
-      rel_drain_min_c3[i*CELL_W+:CELL_W] = rel_drain_c3[(i*NUM_SPANS+SPAN_PG)*CELL_W+:CELL_W] -
-          rel_drain_c3[(i*NUM_SPANS+SPAN_GHS)*CELL_W+:CELL_W];
-      rel_uflow_c3[i] = rel_take_r2[i] && (!rel_good_r2[i] || rel_short_c3[i]);
+      rel_uflow_c3[i] = rel_take_r2[i] && (!rel_good_r2[i] || rel_short_c3[i*NUM_SPANS+SPAN_PG] ||
+          rel_short_c3[i*NUM_SPANS+SPAN_Q]);
     end
   end
 
@@ -590,9 +753,9 @@ module slb_rel (
       rel_pool_r3 <= rel_pool_r2;
       rel_queue_r3 <= rel_queue_r2;
       rel_drain_r3 <= rel_drain_c3;
-      rel_drain_hdrm_r3 <= rel_drain_hdrm_c3;
-      rel_drain_shared_r3 <= rel_drain_shared_c3;
-      rel_drain_min_r3 <= rel_drain_min_c3;
+      rel_drain_hdrm_r3 <= rel_part_c3[PART_HDRM*NUM_LANES*CELL_W+:NUM_LANES*CELL_W];
+      rel_drain_shared_r3 <= rel_part_c3[PART_SHARED*NUM_LANES*CELL_W+:NUM_LANES*CELL_W];
+      rel_drain_min_r3 <= rel_part_c3[PART_MIN*NUM_LANES*CELL_W+:NUM_LANES*CELL_W];
       rel_ahead_r3 <= rel_ahead_r2;
       rel_deq_queue_r3 <= rel_deq_queue_r2;
       rel_ect_r3 <= rel_ect_r2;
@@ -613,6 +776,10 @@ module slb_rel (
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_cm
       assign cm_ghdrm[lane*CELL_W+:CELL_W]  = rel_drain_r3[(lane*NUM_SPANS+SPAN_G)*CELL_W+:CELL_W];
       assign cm_qcells[lane*CELL_W+:CELL_W] = rel_drain_r3[(lane*NUM_SPANS+SPAN_Q)*CELL_W+:CELL_W];
+      assign cm_level[lane*CELL_W+:CELL_W] =
+          rel_drain_r3[(lane*NUM_SPANS+SPAN_GHS)*CELL_W+:CELL_W];
+      assign cm_total[lane*CELL_W+:CELL_W] =
+          rel_drain_r3[(lane*NUM_SPANS+SPAN_PG)*CELL_W+:CELL_W];
     end
   endgenerate
 
@@ -642,6 +809,7 @@ module slb_rel (
     end
   endgenerate
 
+  reg [NUM_LANES-1:0] rel_good_r4;
   reg [NUM_LANES*CNT_W-1:0] rel_depth_r4;
   reg [NUM_LANES-1:0] rel_ect_r4;
   reg [NUM_LANES-1:0] rel_discard_r4;
@@ -664,7 +832,7 @@ module slb_rel (
   assign deq_ect = rel_ect_r4;
   assign deq_discard = rel_discard_r4;
 
-  // R4 copy for forwarding, response delay to t+6
+  // response delay to t+6
   reg [NUM_LANES-1:0] rel_take_r4;
   reg [NUM_LANES-1:0] rel_uflow_r4;
   reg [NUM_LANES-1:0] rel_take_r5;
@@ -675,9 +843,6 @@ module slb_rel (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_good_r4 <= {NUM_LANES{1'b0}};
-      rel_pg_r4 <= {(NUM_LANES * PG_W) {1'b0}};
-      rel_queue_r4 <= {(NUM_LANES * QUEUE_W) {1'b0}};
-      rel_drain_r4 <= {(NUM_LANES * NUM_SPANS * CELL_W) {1'b0}};
       rel_take_r4 <= {NUM_LANES{1'b0}};
       rel_uflow_r4 <= {NUM_LANES{1'b0}};
       rel_take_r5 <= {NUM_LANES{1'b0}};
@@ -686,9 +851,6 @@ module slb_rel (
       rel_uflow_r6 <= {NUM_LANES{1'b0}};
     end else begin
       rel_good_r4 <= rel_good_r3;
-      rel_pg_r4 <= rel_pg_r3;
-      rel_queue_r4 <= rel_queue_r3;
-      rel_drain_r4 <= rel_drain_r3;
       rel_take_r4 <= rel_take_r3;
       rel_uflow_r4 <= rel_uflow_r3;
       rel_take_r5 <= rel_take_r4;

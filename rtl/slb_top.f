@@ -13,6 +13,7 @@ rtl/slb_adm_resolve.v
 rtl/slb_adm_csa.v
 rtl/slb_adm_sign.v
 rtl/slb_rel.v
+rtl/slb_sum.v
 rtl/slb_ecn.v
 rtl/slb_ecn_csa.v
 rtl/slb_cnt.v

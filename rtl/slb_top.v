@@ -191,6 +191,8 @@ module slb_top (
   wire [NUM_LANES*CELL_W-1:0] rel_cm_hdrm;
   wire [NUM_LANES*CELL_W-1:0] rel_cm_ghdrm;
   wire [NUM_LANES*CELL_W-1:0] rel_cm_qcells;
+  wire [NUM_LANES*CELL_W-1:0] rel_cm_level;
+  wire [NUM_LANES*CELL_W-1:0] rel_cm_total;
   wire [NUM_LANES-1:0] rel_rv_valid;
   wire [NUM_LANES*PG_W-1:0] rel_rv_pg;
   wire [NUM_LANES*POOL_W-1:0] rel_rv_pool;
@@ -376,6 +378,8 @@ module slb_top (
     .cm_hdrm(rel_cm_hdrm),
     .cm_ghdrm(rel_cm_ghdrm),
     .cm_qcells(rel_cm_qcells),
+    .cm_level(rel_cm_level),
+    .cm_total(rel_cm_total),
     .rv_valid(rel_rv_valid),
     .rv_pg(rel_rv_pg),
     .rv_pool(rel_rv_pool),
@@ -429,6 +433,8 @@ module slb_top (
     .rel_cm_hdrm(rel_cm_hdrm),
     .rel_cm_ghdrm(rel_cm_ghdrm),
     .rel_cm_qcells(rel_cm_qcells),
+    .rel_cm_level(rel_cm_level),
+    .rel_cm_total(rel_cm_total),
     .cfg_pool(cfg_pool),
     .adm_pg_busy(adm_pg_busy),
     .wm_clr_valid(csr_wm_clr_valid),
