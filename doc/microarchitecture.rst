@@ -25,6 +25,9 @@ All state is in flops.
      - three admission lanes, stages A1 to A4
    * - ``slb_rel``
      - three release lanes, stages R1 to R4 and the response delay
+   * - ``slb_sum``
+     - sum of several words by a carry-save tree and a parallel prefix
+       adder, for the release sums
    * - ``slb_ecn``
      - per-lane draw LFSRs, ECN parameter reads and the CE mark of each
        release
@@ -36,7 +39,7 @@ All state is in flops.
    * - ``slb_cnt``
      - counter file, PG service pools, watermarks
    * - ``slb_qtick``
-     - fractional quantum tick, one for every port
+     - fractional quantum tick, shared by every port
    * - ``slb_pfctx``
      - PG hysteresis and per-port PFC request channels
 
@@ -98,9 +101,10 @@ Lane fields are packed by lane, as at the top-level ports.
        request with a good length on an enabled port; pool is the PG's
        service pool read in A1
    * - ``rel_cm_*`` (valid, pg, pool, queue, min, shared, hdrm, ghdrm,
-       qcells)
-     - the cells drained by the release group presented at c - 3, per part;
-       valid for a release with a good length
+       qcells, level, total)
+     - the cells drained by the release group presented at c - 3, per part,
+       with level = shared + hdrm + ghdrm and total = level + min; valid for
+       a release with a good length
    * - ``rel_rv_*`` (valid, pg, pool)
      - the release group presented at c - 2, which R3 resolves in c
    * - ``rel_pre_queue``
@@ -190,12 +194,15 @@ The level counter takes the same deltas as S, H and G, so PFC transmit
 compares a register with its thresholds instead of a sum.
 
 The commit buses of clock *c* are added at the edge that ends *c*.
-Each lane index is decoded once, in two halves, and each lane's cells are
-split by bucket before they fan out to the entries.
+Each lane index is decoded once, in two halves, and the lane's valid joins
+the high half, so the lane's cells, split by bucket, fan out to the entries
+without a gate of their own.
 An entry sees up to three added and three subtracted 6-bit terms.
-Its update is written as one sum of the counter and the six terms, which
-synthesis builds as a carry-save tree with a single 16-bit carry-propagate
-add.
+The terms of one clock move a counter by less than 256 cells, so the update
+adds them to the low byte only, in a sum two bits wider that synthesis builds
+as a carry-save tree with one short carry network.
+The two upper bits of that sum select the high byte, its increment or its
+decrement, which are formed from the register beside the sum.
 
 .. list-table:: Terms of each counter
    :header-rows: 1
@@ -217,7 +224,7 @@ add.
      - ``ghdrm``
    * - PG level
      - cells of a shared, headroom or global headroom charge
-     - ``shared`` + ``hdrm`` + ``ghdrm``
+     - ``level``
    * - queue depth
      - cells
      - ``qcells``
@@ -229,10 +236,10 @@ add.
      - ``ghdrm``
    * - buffer total T
      - cells
-     - ``min`` + ``shared`` + ``hdrm`` + ``ghdrm``
+     - ``total``
 
-The parts of one release add up to at most its length, so the per-lane sums
-of release parts are formed in 6 bits.
+The pool and global counters have no decode, so their terms are gated with
+the lane's valid.
 No counter is clamped.
 The pipelines never drain more than their view holds, so a counter that wraps
 points to a fault upstream rather than being hidden.
@@ -302,7 +309,11 @@ the request register at *t* + 5.
      - gap counter in clocks
    * - ``g_port[p].refresh_p2``
      - 15 per port
-     - refresh counter in quanta, loaded with PauseTime / 2
+     - refresh counter in quanta before the yield of the previous clock,
+       loaded with PauseTime / 2
+   * - ``g_port[p].yield_p2``
+     - 2 per port
+     - ``tick_yield`` of the previous clock, zero after a load
    * - ``pfctx_valid_p3``
      - one per port
      - ``pfc_req_valid``
@@ -331,14 +342,27 @@ that clock is not sent.
 The due test reads the gap and refresh counters as they will be at the end of
 the clock, with zero tests formed beside the counters rather than from the new
 values.
-``tick_yield`` comes from the accumulator adder of ``slb_qtick`` late in the
-clock, so the refresh counter is counted down for each of the four possible
-yields in advance and the yield only selects one of them.
+The refresh counter is ``refresh_p2`` less ``yield_p2``, stopping at zero.
+``tick_yield`` comes from the accumulator of ``slb_qtick`` late in the clock,
+so it is only registered into ``yield_p2`` and selects one of four compares,
+``refresh_p2`` at or below ``yield_p2`` plus 0 to 3, which tell whether the
+counter reaches zero in this clock.
 
 Each PG has two 16-bit magnitude comparators, which compare the registered
 level counter with the threshold registers.
 They feed only the PG's own state and offer logic, and neither lies on the
 path of ``tick_yield`` or ``pfc_req_ready``.
+
+slb_qtick
+---------
+
+``slb_qtick`` holds one phase accumulator for all ports, because the port mode
+sets one speed for all.
+It adds the quanta per clock of each of the three speeds to the phase in
+parallel and forms each carry into the whole part by a parallel prefix, so the
+port mode only selects the yield and the next phase at the end of the clock.
+``tick_yield`` is the whole part of the phase plus the quanta per clock of this
+clock, held at 3, and ``tick_phase`` is the accumulator register.
 
 slb_rel
 -------
@@ -364,38 +388,56 @@ A release is short when left is below n for the whole PG or for the queue.
    * - R1
      - *t*
      - length check, reads of M, S, H, G, the service pool and the queue
-       depth from C(*t*)
+       depth from C(*t*); match bits against admission group *t* - 3
+       (``adm_cm_*``), release group *t* - 3 (R3 registers), admission group
+       *t* - 2 (``adm_rv_*``), release group *t* - 2 (``rv_*``) and the
+       earlier lanes
    * - R2
      - *t* + 1
-     - left of each span from the reads, plus the admission groups *t* - 3
-       and *t* - 2, less the release groups *t* - 3 and *t* - 2 and the
-       earlier lanes; match bits against admission group *t* - 1
+     - sum of the reads of each span, saturated, with and without the lane's
+       length; the change of each span by groups *t* - 3 and *t* - 2 and the
+       earlier lanes (delta); match bits against admission group *t* - 1
        (``adm_rv_*``) and release group *t* - 1 (``rv_*``)
    * - R3
      - *t* + 2
-     - add the matched charges of admission group *t* - 1 (``adm_cm_*``),
-       take out the matched span drains of release group *t* - 1, clamp
-       each span to the length, split the parts
+     - add delta and the matched charges of admission group *t* - 1
+       (``adm_cm_*``), take out the matched span drains of release group
+       *t* - 1, clamp each span to the length, split the parts
    * - R4
      - *t* + 3
-     - ``cm_*`` to the counter file; span drains kept one more clock for
-       forwarding
+     - ``cm_*`` to the counter file
    * -
      - *t* + 6
      - ``rsp_valid`` and ``rsp_uflow`` after a three-clock delay line
 
+R1 works from the port side, so it only forms match bits.
+R2 takes the cells of group *t* - 3 from one-clock copies of ``adm_cm_*`` and
+of the R3 span drains, and those of group *t* - 2 from ``adm_cm_*`` and the R3
+span drains of its own clock.
+Delta is kept apart from the saturating sum of the reads, because the cells of
+group *t* - 2 arrive in the same clock.
+The cells of each admission on ``adm_cm_*`` are gated by its valid and split
+by span once, for R2 and R3 alike.
+
 R3 feeds its own next clock through the span drains of release group
 *t* - 1, which are registers of their own beside ``cm_*``.
-The loop is a 10-bit sum of seven terms (left, three admission charges and
-three release drains) and a clamp against the length.
-The subtractions that form the ``cm_*`` parts are outside the loop.
+The loop is a 12-bit sum of eight terms (left, delta, three admission charges
+and three release drains) and a clamp against the length.
+Each part is the outer span's drain less the inner one's.
+Adders of their own take the differences of the low bits of the two lefts and
+of the length and the inner left, beside the signs, so the clamp cases only
+select among them.
+``cm_level`` and ``cm_total`` are the drains of the spans G + H + S and PG.
 
-The reads saturate at 1023 cells and left at 255 cells.
-The groups in flight move a span by at most 378 cells in R2 and 189 cells in
-R3, and the earlier lanes take at most 126, so a saturated value still
-drains the whole packet and the response is unchanged.
-R2 also registers left less the lane's length, saturated at 192, so R3 finds
+The reads saturate at 1023 cells, and so does their sum in R2.
+Groups *t* - 3 and *t* - 2 and the earlier lanes move a span by at most 504
+cells down and 378 up, and R3 by 189 each way, so a saturated left still
+drains the whole packet, the response is unchanged and the sum stays within
+12 bits.
+R2 also registers left less the lane's length, saturated at 960, so R3 finds
 both clamp conditions from sign bits.
+The R2 and R3 sums and the part differences are built by ``slb_sum``, a
+carry-save tree that ends in a parallel prefix adder.
 
 ``cm_pool`` is the service pool read in R1.
 By the pool rule under Admission in the interface specification, it cannot
