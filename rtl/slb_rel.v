@@ -251,7 +251,7 @@ module slb_rel (
     end
   endgenerate
 
-  // R3 registers of release group t-2 and t-3, forwarded into R1, R2 and R3
+  // R2 and R3 registers, which hold release groups t-2 and t-3 in R1
   reg [NUM_LANES-1:0] rel_good_r2;
   reg [NUM_LANES*PG_W-1:0] rel_pg_r2;
   reg [NUM_LANES*QUEUE_W-1:0] rel_queue_r2;
@@ -398,7 +398,7 @@ module slb_rel (
     end
   end
 
-  // R2: the reads plus the R1 sum and group t-2
+  // R2: saturated sums of the reads, and the change by the groups in flight
   wire [NUM_LANES*NUM_SPANS*LEFT_W-1:0] rel_left_c2;
   wire [NUM_LANES*NUM_SPANS*LEFT_W-1:0] rel_left_n_c2;
   wire [NUM_LANES*NUM_SPANS*DELTA_W-1:0] rel_delta_c2;
@@ -589,8 +589,8 @@ module slb_rel (
   assign rv_pg = rel_pg_r2;
   assign rv_pool = rel_pool_r2;
 
-  // R3: add admission group t-1, take out release group t-1, clamp each span
-  // to the lane's length
+  // R3: add the change by groups t-3 and t-2 and admission group t-1, take out
+  // release group t-1, clamp each span to the lane's length
   wire [NUM_LANES*NUM_SPANS*CELL_W-1:0] rel_drain_c3;
   wire [NUM_LANES*NUM_SPANS-1:0] rel_empty_c3;
   wire [NUM_LANES*NUM_SPANS-1:0] rel_short_c3;
