@@ -28,8 +28,9 @@ All state is in flops.
    * - ``slb_ecn``
      - per-lane draw LFSRs, ECN parameter reads and the CE mark of each
        release
-   * - ``slb_ecn_csa``
-     - three-to-two carry-save tree of the ECN products
+   * - ``slb_csa``
+     - three-to-two carry-save tree, used for the ECN products and the
+       admission rooms and credits
    * - ``slb_adm_*``
      - the admission stages and their adder trees, listed in the slb_adm
        section

@@ -242,7 +242,7 @@ module slb_adm_resolve (
       wire [CMP_W-1:0] lane_sum;
       wire [CMP_W-1:0] lane_carry;
 
-      slb_adm_csa #(
+      slb_csa #(
         .NUM_TERMS(4),
         .WIDTH(CMP_W)
       ) u_lane (
@@ -258,7 +258,7 @@ module slb_adm_resolve (
     end
   endgenerate
 
-  slb_adm_csa #(
+  slb_csa #(
     .NUM_TERMS(NUM_TOTAL_TERMS),
     .WIDTH(CMP_W)
   ) u_credit_total (
@@ -267,7 +267,7 @@ module slb_adm_resolve (
     .carry(credit_total_carry)
   );
 
-  slb_adm_csa #(
+  slb_csa #(
     .NUM_TERMS(NUM_GHDRM_TERMS),
     .WIDTH(CMP_W)
   ) u_credit_ghdrm (
@@ -326,7 +326,7 @@ module slb_adm_resolve (
       wire [CMP_SH_W-1:0] shared_credit_sum;
       wire [CMP_SH_W-1:0] shared_credit_carry;
 
-      slb_adm_csa #(
+      slb_csa #(
         .NUM_TERMS(NUM_LANES),
         .WIDTH(CMP_W)
       ) u_credit_min (
@@ -335,7 +335,7 @@ module slb_adm_resolve (
         .carry(min_credit_carry)
       );
 
-      slb_adm_csa #(
+      slb_csa #(
         .NUM_TERMS(NUM_LANES),
         .WIDTH(CMP_W)
       ) u_credit_hdrm (
@@ -344,7 +344,7 @@ module slb_adm_resolve (
         .carry(hdrm_credit_carry)
       );
 
-      slb_adm_csa #(
+      slb_csa #(
         .NUM_TERMS(NUM_LANES),
         .WIDTH(CMP_W)
       ) u_credit_free (
@@ -353,7 +353,7 @@ module slb_adm_resolve (
         .carry(free_credit_carry)
       );
 
-      slb_adm_csa #(
+      slb_csa #(
         .NUM_TERMS(3 * NUM_LANES),
         .WIDTH(CMP_W)
       ) u_credit_level (
@@ -362,7 +362,7 @@ module slb_adm_resolve (
         .carry(level_credit_carry)
       );
 
-      slb_adm_csa #(
+      slb_csa #(
         .NUM_TERMS(2 * NUM_LANES),
         .WIDTH(CMP_SH_W)
       ) u_credit_shared (

@@ -357,7 +357,7 @@ module slb_adm_room (
     end
   endgenerate
 
-  slb_adm_csa #(
+  slb_csa #(
     .NUM_TERMS(NUM_SHARED_TERMS),
     .WIDTH(WIDE_W)
   ) u_shared_sum (

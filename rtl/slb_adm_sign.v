@@ -11,7 +11,7 @@ module slb_adm_sign (
   wire [WIDTH-1:0] sum;
   wire [WIDTH-1:0] carry;
 
-  slb_adm_csa #(
+  slb_csa #(
     .NUM_TERMS(NUM_TERMS),
     .WIDTH(WIDTH)
   ) u_csa (

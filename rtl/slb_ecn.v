@@ -120,11 +120,11 @@ module slb_ecn (
           {{CNT_W{1'b0}}, ecn_kmin_r1 & {CNT_W{ecn_slope_r1[row]}}} << row;
       end
 
-      slb_ecn_csa #(
-        .NUM_ROWS(CNT_W),
+      slb_csa #(
+        .NUM_TERMS(CNT_W),
         .WIDTH(PROD_W)
       ) u_offset_csa (
-        .rows (ecn_offset_rows_c2),
+        .terms(ecn_offset_rows_c2),
         .sum  (ecn_offset_sum_c2),
         .carry(ecn_offset_carry_c2)
       );
@@ -220,11 +220,11 @@ module slb_ecn (
 
       assign ecn_rows_c5[CNT_W*MARGIN_W+:MARGIN_W] = ~{2'b00, ecn_offset_r4};
 
-      slb_ecn_csa #(
-        .NUM_ROWS(CNT_W + 1),
+      slb_csa #(
+        .NUM_TERMS(CNT_W + 1),
         .WIDTH(MARGIN_W)
       ) u_csa (
-        .rows (ecn_rows_c5),
+        .terms(ecn_rows_c5),
         .sum  (ecn_sum_c5),
         .carry(ecn_carry_c5)
       );

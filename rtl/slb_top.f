@@ -10,11 +10,10 @@ rtl/slb_adm_room.v
 rtl/slb_adm_cand.v
 rtl/slb_adm_read.v
 rtl/slb_adm_resolve.v
-rtl/slb_adm_csa.v
 rtl/slb_adm_sign.v
 rtl/slb_rel.v
 rtl/slb_ecn.v
-rtl/slb_ecn_csa.v
+rtl/slb_csa.v
 rtl/slb_cnt.v
 rtl/slb_qtick.v
 rtl/slb_pfctx.v

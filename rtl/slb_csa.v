@@ -1,4 +1,4 @@
-module slb_adm_csa (
+module slb_csa (
   terms,
   sum,
   carry
