@@ -31,6 +31,8 @@ All state is in flops.
    * - ``slb_csa``
      - three-to-two carry-save tree, used for the ECN products and the
        admission rooms and credits
+   * - ``slb_lane_sum``
+     - sum of one field over the three lanes, at a given width
    * - ``slb_adm_*``
      - the admission stages and their adder trees, listed in the slb_adm
        section

@@ -158,39 +158,6 @@ module slb_adm (
     end
   endfunction
 
-  function [BASE_W-1:0] base_sum;
-    input [VEC_W-1:0] value;
-    integer lane;
-    begin
-      base_sum = {BASE_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        base_sum = base_sum + {{(BASE_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]};
-      end
-    end
-  endfunction
-
-  function [CREDIT_W-1:0] level_sum;
-    input [LEVEL_VEC_W-1:0] value;
-    integer lane;
-    begin
-      level_sum = {CREDIT_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        level_sum = level_sum + {{(CREDIT_W - LEVEL_W) {1'b0}}, value[lane*LEVEL_W+:LEVEL_W]};
-      end
-    end
-  endfunction
-
-  function [CREDIT_W-1:0] narrow_sum;
-    input [VEC_W-1:0] value;
-    integer lane;
-    begin
-      narrow_sum = {CREDIT_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        narrow_sum = narrow_sum + {{(CREDIT_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]};
-      end
-    end
-  endfunction
-
   integer busy_lane;
   integer check_lane;
   integer drop_lane;
@@ -303,17 +270,67 @@ module slb_adm (
   endgenerate
 
   // pool, global headroom and buffer space left before the group
+  wire [BASE_W-1:0] adm_ghdrm_sum_cm;
+  wire [BASE_W-1:0] adm_admit_sum_cm;
+  wire [BASE_W-1:0] rel_min_sum_cm;
+  wire [BASE_W-1:0] rel_shared_sum_cm;
+  wire [BASE_W-1:0] rel_hdrm_sum_cm;
+  wire [BASE_W-1:0] rel_ghdrm_sum_cm;
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_adm_ghdrm_sum (
+    .fields(adm_ghdrm_cells_cm),
+    .sum(adm_ghdrm_sum_cm)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_adm_admit_sum (
+    .fields(adm_admit_cells_cm),
+    .sum(adm_admit_sum_cm)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_rel_min_sum (
+    .fields(rel_all_min_cm),
+    .sum(rel_min_sum_cm)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_rel_shared_sum (
+    .fields(rel_all_shared_cm),
+    .sum(rel_shared_sum_cm)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_rel_hdrm_sum (
+    .fields(rel_all_hdrm_cm),
+    .sum(rel_hdrm_sum_cm)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_rel_ghdrm_sum (
+    .fields(rel_all_ghdrm_cm),
+    .sum(rel_ghdrm_sum_cm)
+  );
+
   wire [NUM_POOLS*BASE_W-1:0] adm_pool_free_a1;
   wire [BASE_W-1:0] adm_ghdrm_free_a1 = base_cnt(cfg_ghdrm_size) - base_cnt(cnt_ghdrm_used) -
-      base_sum(adm_ghdrm_cells_cm) + base_sum(rel_all_ghdrm_cm);
-  wire [BASE_W-1:0] adm_total_free_a1 = BASE_BUFFER - base_cnt(cnt_total) -
-      base_sum(adm_admit_cells_cm) + base_sum(rel_all_min_cm) + base_sum(rel_all_shared_cm) +
-      base_sum(rel_all_hdrm_cm) + base_sum(rel_all_ghdrm_cm);
+      adm_ghdrm_sum_cm + rel_ghdrm_sum_cm;
+  wire [BASE_W-1:0] adm_total_free_a1 = BASE_BUFFER - base_cnt(cnt_total) - adm_admit_sum_cm +
+      rel_min_sum_cm + rel_shared_sum_cm + rel_hdrm_sum_cm + rel_ghdrm_sum_cm;
 
   generate
     for (k = 0; k < NUM_POOLS; k = k + 1) begin : g_pool
       wire [VEC_W-1:0] add_cells;
       wire [VEC_W-1:0] sub_cells;
+      wire [BASE_W-1:0] add_sum;
+      wire [BASE_W-1:0] sub_sum;
       genvar lane;
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
         assign add_cells[lane*CELL_W+:CELL_W] = {CELL_W{adm_take_shared_a4[lane] &&
@@ -321,8 +338,23 @@ module slb_adm (
         assign sub_cells[lane*CELL_W+:CELL_W] = {CELL_W{rel_cm_valid[lane] &&
             rel_cm_pool[lane*POOL_W+:POOL_W] == k}} & rel_cm_shared[lane*CELL_W+:CELL_W];
       end
+
+      slb_lane_sum #(
+        .SUM_W(BASE_W)
+      ) u_add_sum (
+        .fields(add_cells),
+        .sum(add_sum)
+      );
+
+      slb_lane_sum #(
+        .SUM_W(BASE_W)
+      ) u_sub_sum (
+        .fields(sub_cells),
+        .sum(sub_sum)
+      );
+
       assign adm_pool_free_a1[k*BASE_W+:BASE_W] = base_cnt(cfg_pool_size[k*CNT_W+:CNT_W]) -
-          base_cnt(cnt_pool_used[k*CNT_W+:CNT_W]) - base_sum(add_cells) + base_sum(sub_cells);
+          base_cnt(cnt_pool_used[k*CNT_W+:CNT_W]) - add_sum + sub_sum;
     end
   endgenerate
 
@@ -686,6 +718,24 @@ module slb_adm (
     end
   endgenerate
 
+  wire [CREDIT_W-1:0] rel_total_sum_a2;
+  wire [CREDIT_W-1:0] rel_ghdrm_sum_a2;
+
+  slb_lane_sum #(
+    .FIELD_W(LEVEL_W),
+    .SUM_W(CREDIT_W)
+  ) u_rel_total_a2 (
+    .fields(rel_total_a2),
+    .sum(rel_total_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(CREDIT_W)
+  ) u_rel_ghdrm_a2 (
+    .fields(rel_ghdrm_a2),
+    .sum(rel_ghdrm_sum_a2)
+  );
+
   reg [CREDIT_W-1:0] adm_rel_total_a3;
   reg [CREDIT_W-1:0] adm_rel_ghdrm_a3;
   reg [NUM_LANES*SCALE_UP_W-1:0] adm_scale_up_a3;
@@ -748,7 +798,7 @@ module slb_adm (
   always @(posedge clk) begin
     adm_scale_up_a3 <= adm_scale_up_a2;
     adm_scale_dn_a3 <= adm_scale_dn_a2;
-    adm_rel_total_a3 <= level_sum(rel_total_a2);
+    adm_rel_total_a3 <= rel_total_sum_a2;
     adm_fits_min_a3 <= adm_fits_min_a2;
     adm_high_min_a3 <= adm_high_min_a2;
     adm_fits_shared_a3 <= adm_fits_shared_a2;
@@ -763,7 +813,7 @@ module slb_adm (
     adm_high_total_a3 <= adm_high_total_a2;
     adm_fits_xoff_a3 <= adm_fits_xoff_a2;
     adm_high_xoff_a3 <= adm_high_xoff_a2;
-    adm_rel_ghdrm_a3 <= narrow_sum(rel_ghdrm_a2);
+    adm_rel_ghdrm_a3 <= rel_ghdrm_sum_a2;
     adm_cand_min_a3 <= adm_cand_min_a2;
     adm_cand_shared_a3 <= adm_cand_shared_a2;
     adm_cand_free_a3 <= adm_cand_free_a2;

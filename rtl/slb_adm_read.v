@@ -137,28 +137,6 @@ module slb_adm_read (
   output wire [DELTA_W-1:0] delta_level;
   output wire [DELTA_W+MAX_DN-1:0] delta_shared_dn;
 
-  function [DELTA_W-1:0] delta_sum;
-    input [VEC_W-1:0] value;
-    integer lane;
-    begin
-      delta_sum = {DELTA_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        delta_sum = delta_sum + {{(DELTA_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]};
-      end
-    end
-  endfunction
-
-  function [DELTA_W-1:0] level_sum;
-    input [LEVEL_VEC_W-1:0] value;
-    integer lane;
-    begin
-      level_sum = {DELTA_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        level_sum = level_sum + {{(DELTA_W - LEVEL_W) {1'b0}}, value[lane*LEVEL_W+:LEVEL_W]};
-      end
-    end
-  endfunction
-
   // reads by the indices at the port
   assign pg = {{PRIO_W{1'b0}}, in_port} * PRIOS_PER_PORT + {{PORT_W{1'b0}}, prio};
   assign queue = {{PRIO_W{1'b0}}, eg_port} * PRIOS_PER_PORT + {{PORT_W{1'b0}}, tc};
@@ -238,10 +216,76 @@ module slb_adm_read (
     end
   endgenerate
 
-  assign delta_min = delta_sum(add_min) - delta_sum(sub_min);
-  assign delta_hdrm = delta_sum(add_hdrm) - delta_sum(sub_hdrm);
-  assign delta_level = delta_sum(add_level) - level_sum(sub_level);
-  wire [DELTA_W-1:0] delta_shared = delta_sum(add_shared) - delta_sum(sub_shared);
+  wire [DELTA_W-1:0] add_min_sum;
+  wire [DELTA_W-1:0] sub_min_sum;
+  wire [DELTA_W-1:0] add_hdrm_sum;
+  wire [DELTA_W-1:0] sub_hdrm_sum;
+  wire [DELTA_W-1:0] add_level_sum;
+  wire [DELTA_W-1:0] sub_level_sum;
+  wire [DELTA_W-1:0] add_shared_sum;
+  wire [DELTA_W-1:0] sub_shared_sum;
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_add_min_sum (
+    .fields(add_min),
+    .sum(add_min_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_sub_min_sum (
+    .fields(sub_min),
+    .sum(sub_min_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_add_hdrm_sum (
+    .fields(add_hdrm),
+    .sum(add_hdrm_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_sub_hdrm_sum (
+    .fields(sub_hdrm),
+    .sum(sub_hdrm_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_add_level_sum (
+    .fields(add_level),
+    .sum(add_level_sum)
+  );
+
+  slb_lane_sum #(
+    .FIELD_W(LEVEL_W),
+    .SUM_W(DELTA_W)
+  ) u_sub_level_sum (
+    .fields(sub_level),
+    .sum(sub_level_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_add_shared_sum (
+    .fields(add_shared),
+    .sum(add_shared_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_sub_shared_sum (
+    .fields(sub_shared),
+    .sum(sub_shared_sum)
+  );
+
+  assign delta_min = add_min_sum - sub_min_sum;
+  assign delta_hdrm = add_hdrm_sum - sub_hdrm_sum;
+  assign delta_level = add_level_sum - sub_level_sum;
+  wire [DELTA_W-1:0] delta_shared = add_shared_sum - sub_shared_sum;
   assign delta_shared_dn = {{MAX_DN{delta_shared[DELTA_W-1]}}, delta_shared} << shift_dn;
 
 endmodule

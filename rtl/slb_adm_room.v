@@ -153,6 +153,9 @@ module slb_adm_room (
 
   localparam [WIDE_W-1:0] WIDE_ONE = 1;
 
+  // a sum of the three lanes' cells
+  localparam SUM_W = CELL_W + 2;
+
   // what the earlier lanes of a candidate take off its room, five lengths
   // of 63 cells, or five shared terms of up to 8,127
   localparam TAKE_W = CELL_W + 3;
@@ -179,14 +182,10 @@ module slb_adm_room (
     end
   endfunction
 
-  function [WIDE_W-1:0] lane_sum;
-    input [VEC_W-1:0] value;
-    integer lane;
+  function [WIDE_W-1:0] from_sum;
+    input [SUM_W-1:0] value;
     begin
-      lane_sum = {WIDE_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        lane_sum = lane_sum + {{(WIDE_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]};
-      end
+      from_sum = {{(WIDE_W - SUM_W) {1'b0}}, value};
     end
   endfunction
 
@@ -300,25 +299,115 @@ module slb_adm_room (
     end
   endgenerate
 
+  // three-lane sums of the forwarded groups
+  wire [SUM_W-1:0] adm_add_min_sum_a2;
+  wire [SUM_W-1:0] adm_sub_min_sum_a2;
+  wire [SUM_W-1:0] adm_add_hdrm_sum_a2;
+  wire [SUM_W-1:0] adm_sub_hdrm_sum_a2;
+  wire [SUM_W-1:0] adm_add_level_sum_a2;
+  wire [SUM_W-1:0] adm_sub_shared_sum_a2;
+  wire [SUM_W-1:0] adm_sub_ghdrm_sum_a2;
+  wire [SUM_W-1:0] adm_cm_ghdrm_sum_a2;
+  wire [SUM_W-1:0] adm_cm_admit_sum_a2;
+  wire [SUM_W-1:0] adm_add_pool_sum_a2;
+  wire [SUM_W-1:0] adm_sub_pool_sum_a2;
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_add_min_sum (
+    .fields(adm_add_min_a2),
+    .sum(adm_add_min_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_sub_min_sum (
+    .fields(adm_sub_min_a2),
+    .sum(adm_sub_min_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_add_hdrm_sum (
+    .fields(adm_add_hdrm_a2),
+    .sum(adm_add_hdrm_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_sub_hdrm_sum (
+    .fields(adm_sub_hdrm_a2),
+    .sum(adm_sub_hdrm_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_add_level_sum (
+    .fields(adm_add_level_a2),
+    .sum(adm_add_level_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_sub_shared_sum (
+    .fields(adm_sub_shared_a2),
+    .sum(adm_sub_shared_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_sub_ghdrm_sum (
+    .fields(adm_sub_ghdrm_a2),
+    .sum(adm_sub_ghdrm_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_cm_ghdrm_sum (
+    .fields(cm_ghdrm_cells),
+    .sum(adm_cm_ghdrm_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_cm_admit_sum (
+    .fields(cm_admit_cells),
+    .sum(adm_cm_admit_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_add_pool_sum (
+    .fields(adm_add_pool_a2),
+    .sum(adm_add_pool_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(SUM_W)
+  ) u_sub_pool_sum (
+    .fields(adm_sub_pool_a2),
+    .sum(adm_sub_pool_sum_a2)
+  );
+
   // each room is one sum of the reads, the length and both forwarded groups
   wire [WIDE_W-1:0] adm_room_min_a2 = from_cnt(min_limit) - from_cnt(pg_min) - adm_cells_a2 -
-      from_delta(delta_min) - lane_sum(adm_add_min_a2) + lane_sum(adm_sub_min_a2);
+      from_delta(delta_min) - from_sum(adm_add_min_sum_a2) + from_sum(adm_sub_min_sum_a2);
   wire [WIDE_W-1:0] adm_room_hdrm_a2 = from_cnt(hdrm_limit) - from_cnt(pg_hdrm) -
-      adm_cells_a2 - from_delta(delta_hdrm) - lane_sum(adm_add_hdrm_a2) +
-      lane_sum(adm_sub_hdrm_a2);
+      adm_cells_a2 - from_delta(delta_hdrm) - from_sum(adm_add_hdrm_sum_a2) +
+      from_sum(adm_sub_hdrm_sum_a2);
   wire [WIDE_W-1:0] adm_room_xoff_a2 = from_cnt(xoff_thr) - WIDE_ONE - from_cnt(pg_shared) -
       from_cnt(pg_hdrm) - from_cnt(pg_ghdrm) - adm_cells_a2 - from_delta(delta_level) -
-      lane_sum(adm_add_level_a2) + lane_sum(adm_sub_shared_a2) + lane_sum(adm_sub_hdrm_a2) +
-      lane_sum(adm_sub_ghdrm_a2);
+      from_sum(adm_add_level_sum_a2) + from_sum(adm_sub_shared_sum_a2) + from_sum(adm_sub_hdrm_sum_a2) +
+      from_sum(adm_sub_ghdrm_sum_a2);
 
   // the releases of group t-2 reach these two rooms as A3 credits
   wire [WIDE_W-1:0] adm_room_ghdrm_a2 = from_base(ghdrm_free_base) - adm_cells_a2 -
-      lane_sum(cm_ghdrm_cells);
+      from_sum(adm_cm_ghdrm_sum_a2);
   wire [WIDE_W-1:0] adm_room_total_a2 = from_base(total_free_base) - adm_cells_a2 -
-      lane_sum(cm_admit_cells);
+      from_sum(adm_cm_admit_sum_a2);
 
   wire [WIDE_W-1:0] adm_room_free_a2 = from_base(free) - adm_cells_a2 -
-      lane_sum(adm_add_pool_a2) + lane_sum(adm_sub_pool_a2);
+      from_sum(adm_add_pool_sum_a2) + from_sum(adm_sub_pool_sum_a2);
 
   // One of the two shifts is always zero, so (F << up) - ((S + n) << dn) is
   // the shared room for every alpha. A1 shifts the reads, the length, the
