@@ -415,10 +415,13 @@ see yet.
 A3 applies the release credits and decides the lanes by selecting among the
 candidates, so its feedback loop holds selects, narrow compares and gates,
 and no adder on a counter.
-The release credits of A3 stay in carry-save form, and the carry chains on
-the longest paths of A2 and A3 (the candidates, the range bits of the shared
-room and the compares) are parallel prefixes, because synthesis maps a plain
-two-operand add as a ripple chain.
+Only selects stand behind the lane index in A1, because the index arrives
+late in the clock.
+A2 keeps the admission and release group that is on the commit buses in its
+clock (group *t* - 2) out of the rooms and adds it to the candidates as an
+offset, so the range bits of a room wait for registers alone.
+The release credits of A3 stay in carry-save form, and the carry chains of
+the candidates and the compares are parallel prefixes.
 
 .. list-table::
    :header-rows: 1
@@ -429,7 +432,8 @@ two-operand add as a ripple chain.
    * - A1
      - *t*
      - length and port checks; reads of the thresholds and of C(*t*) by the
-       PG index at the port; the two shifts of alpha, also decoded one-hot;
+       PG index at the port; the two shifts of alpha, which ``slb_adm_alpha``
+       decodes for every PG ahead of the read, also decoded one-hot;
        the change of M, S, H and S + H + G by admission and release group
        *t* - 3, which are on ``cm_*`` and ``rel_cm_*`` in this clock, with
        the change of S shifted; match bits against group *t* - 2 (in A3 and
@@ -439,10 +443,11 @@ two-operand add as a ripple chain.
    * - A2
      - *t* + 1
      - each room as one sum of the reads, the length and the changes of
-       groups *t* - 3 and *t* - 2; its range bits; the take of every subset
-       of the earlier lanes; its candidates; match bits against release
-       group *t* - 1 on ``rel_rv_*``; the parts of release group *t* - 2 for
-       the buffer total and global headroom credits
+       group *t* - 3; its range bits; the offset of each PG room by group
+       *t* - 2; the take of every subset of the earlier lanes; the
+       candidates; match bits against release group *t* - 1 on
+       ``rel_rv_*``; the net change of the buffer total and global headroom
+       by group *t* - 2
    * - A3
      - *t* + 2
      - release credits in carry-save form; choice of a candidate by the
@@ -509,23 +514,30 @@ are equal.
 
 A room keeps its exact value at full width until A2 compares it with the
 candidate range of 10 bits (17 for shared).
-Inside the range the candidates are the room less each subset of the terms.
+The room at that point leaves out group *t* - 2, which is on the commit buses
+in A2.
+For the PG rooms that group becomes an offset, the cells its releases drain
+from the room less the cells its admissions charge to it, matched in A1.
+For the buffer total and global headroom rooms, which do not depend on the
+PG, A2 registers the net change by the group, and A3 adds it beside the
+credits of release group *t* - 1, so the admission outcome bits of group
+*t* - 2 reach neither the rooms nor the candidates of these two.
+Inside the range the candidates are the room plus its offset less each
+subset of the terms.
 The subset sums (the takes) are formed once per set of terms, so the
 minimum, headroom and XOFF level rooms share theirs, as do the buffer total
 and global headroom rooms.
-A candidate is the low bits of the room less its take by a prefix
-subtractor, and it is one bit wider than the range, so it needs no
-saturation.
+A candidate is formed by one 3:2 compression of the low bits of the room,
+the offset and the inverted take, and a prefix adder.
+It is one bit wider than the range, so it needs no saturation.
 Outside the range, two registered range bits make A3 pass or fail the room
 by its sign alone, which no correction can change.
-The range bits of the shared room, the widest sum, come from a carry-save
-tree and a prefix adder of their own, while its candidates take the low bits
-of the plain sum.
-Five earlier admissions take at most 315 cells off a narrow room, and the
-credits give back at most 189 on a PG room and 378 on the buffer total and
-global headroom rooms, which also carry release group *t* - 2.
+The corrections left out of the room are at most eight admissions (five
+earlier lanes and group *t* - 2), 504 cells on a narrow room, and six
+releases (groups *t* - 2 and *t* - 1), 378 cells.
 In the shared room each of the PG's own cells weighs up to 128 at alpha
-1/128, which gives 40,635 and 24,381 for a range of 17 bits.
+1/128, and a cell of the PG in its pool up to 129, which gives 65,016 and
+48,762 for a range of 17 bits.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -535,7 +547,8 @@ In the shared room each of the PG's own cells weighs up to 128 at alpha
    * - ``adm_*_limit_a2``, ``adm_xoff_thr_a2``, ``adm_pg_*_a2``
      - thresholds and counters read in A1
    * - ``adm_scale_up_a2``, ``adm_scale_dn_a2``
-     - the two shifts of the lane's alpha, one-hot
+     - the two shifts of the lane's alpha, one-hot, from the shifts that
+       ``slb_adm_alpha`` decodes for every PG
    * - ``adm_delta_*_a2``
      - changes of M, H and S + H + G by group *t* - 3, and the change of S
        shifted down (``adm_delta_shared_dn_a2``)
@@ -558,8 +571,9 @@ In the shared room each of the PG's own cells weighs up to 128 at alpha
      - one-hot shifts for the shared credit
    * - ``adm_fits_*_a3``, ``adm_high_*_a3``
      - range and sign of each room
-   * - ``adm_rel_*_hit_a3``, ``adm_rel_total_a3``, ``adm_rel_ghdrm_a3``
-     - credit match bits, and the parts of release group *t* - 2
+   * - ``adm_rel_*_hit_a3``, ``adm_net_total_a3``, ``adm_net_ghdrm_a3``
+     - credit match bits, and the net change of the buffer total and global
+       headroom by group *t* - 2, signed
    * - ``adm_take_*_a4``
      - one-hot bucket of each admitted packet; with ``adm_pg_a4`` and the
        other ``*_a4`` registers it is ``cm_*``
@@ -588,9 +602,10 @@ and compresses them into a sum and a carry word, without a carry chain.
 The parts of the shared credit are scaled before that, the pool part up and
 the PG part down, with the registered one-hot shifts.
 The buffer total and global headroom credits are the same for every lane
-and also take in the registered parts of release group *t* - 2.
-For the buffer total, each release lane's four parts are compressed before
-its valid bit gates them.
+and also take in the registered net change by group *t* - 2.
+The XOFF level and buffer total credits take the drain of each release lane
+added up once beside the commit bus, the sums that A1 also uses, so their
+trees have one term per release lane.
 ``rel_rv_valid`` of the previous clock describes the same release group as
 ``rel_cm_*``, so the credits read a registered copy of it.
 

@@ -131,6 +131,7 @@ module slb_adm (
   localparam CAND_SH_W = ROOM_SH_W + 1;
   localparam TERM_SH_W = 13;
   localparam CREDIT_W = 9;
+  localparam NET_W = CREDIT_W + 1;
   localparam SHIFT_UP_W = 2;
   localparam SHIFT_DN_W = 3;
   localparam VEC_W = NUM_LANES * CELL_W;
@@ -358,6 +359,21 @@ module slb_adm (
     end
   endgenerate
 
+  // alpha of every pg, decoded ahead of the reads
+  wire [NUM_PGS*SHIFT_UP_W-1:0] adm_pg_shift_up;
+  wire [NUM_PGS*SHIFT_DN_W-1:0] adm_pg_shift_dn;
+
+  slb_adm_alpha #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS),
+    .SHIFT_UP_W(SHIFT_UP_W),
+    .SHIFT_DN_W(SHIFT_DN_W)
+  ) u_alpha (
+    .cfg_alpha(cfg_alpha),
+    .shift_up(adm_pg_shift_up),
+    .shift_dn(adm_pg_shift_dn)
+  );
+
   // A1: checks, reads by the indices at the port, group t-3
 
   wire [NUM_LANES-1:0] adm_req_a1 = req_valid & {NUM_LANES{ready}};
@@ -421,7 +437,8 @@ module slb_adm (
         .cfg_min_limit(cfg_min_limit),
         .cfg_hdrm_limit(cfg_hdrm_limit),
         .cfg_xoff_thr(cfg_xoff_thr),
-        .cfg_alpha(cfg_alpha),
+        .pg_shift_up(adm_pg_shift_up),
+        .pg_shift_dn(adm_pg_shift_dn),
         .cfg_lossless(cfg_lossless),
         .cnt_pg_min(cnt_pg_min),
         .cnt_pg_shared(cnt_pg_shared),
@@ -659,8 +676,6 @@ module slb_adm (
         .cm_cells(adm_cells_a4),
         .cm_term_pool(adm_cm_term_pool_a2[k*NUM_LANES*TERM_SH_W+:NUM_LANES*TERM_SH_W]),
         .cm_term_pg(adm_cm_term_pg_a2[k*NUM_LANES*TERM_SH_W+:NUM_LANES*TERM_SH_W]),
-        .cm_admit_cells(adm_admit_cells_cm),
-        .cm_ghdrm_cells(adm_ghdrm_cells_cm),
         .rel_cm_min(rel_cm_min),
         .rel_cm_shared(rel_cm_shared),
         .rel_cm_hdrm(rel_cm_hdrm),
@@ -704,8 +719,10 @@ module slb_adm (
     end
   endgenerate
 
-  // the releases of group t-2 reach the buffer total and global headroom
-  // rooms as credits in A3 together with group t-1, off the A2 path
+  // Group t-2 reaches the buffer total and global headroom rooms in A3, as
+  // the registered net of its releases and admissions beside the credits of
+  // release group t-1. These two rooms do not depend on the pg, so the
+  // admission outcome bits stay off the candidates.
   wire [LEVEL_VEC_W-1:0] rel_total_a2;
   wire [VEC_W-1:0] rel_ghdrm_a2;
 
@@ -736,8 +753,8 @@ module slb_adm (
     .sum(rel_ghdrm_sum_a2)
   );
 
-  reg [CREDIT_W-1:0] adm_rel_total_a3;
-  reg [CREDIT_W-1:0] adm_rel_ghdrm_a3;
+  reg [NET_W-1:0] adm_net_total_a3;
+  reg [NET_W-1:0] adm_net_ghdrm_a3;
   reg [NUM_LANES*SCALE_UP_W-1:0] adm_scale_up_a3;
   reg [NUM_LANES*SCALE_DN_W-1:0] adm_scale_dn_a3;
   reg [NUM_CANDS*CAND_W-1:0] adm_cand_min_a3;
@@ -798,7 +815,7 @@ module slb_adm (
   always @(posedge clk) begin
     adm_scale_up_a3 <= adm_scale_up_a2;
     adm_scale_dn_a3 <= adm_scale_dn_a2;
-    adm_rel_total_a3 <= rel_total_sum_a2;
+    adm_net_total_a3 <= {1'b0, rel_total_sum_a2} - {1'b0, adm_admit_sum_cm[CREDIT_W-1:0]};
     adm_fits_min_a3 <= adm_fits_min_a2;
     adm_high_min_a3 <= adm_high_min_a2;
     adm_fits_shared_a3 <= adm_fits_shared_a2;
@@ -813,7 +830,7 @@ module slb_adm (
     adm_high_total_a3 <= adm_high_total_a2;
     adm_fits_xoff_a3 <= adm_fits_xoff_a2;
     adm_high_xoff_a3 <= adm_high_xoff_a2;
-    adm_rel_ghdrm_a3 <= rel_ghdrm_sum_a2;
+    adm_net_ghdrm_a3 <= {1'b0, rel_ghdrm_sum_a2} - {1'b0, adm_ghdrm_sum_cm[CREDIT_W-1:0]};
     adm_cand_min_a3 <= adm_cand_min_a2;
     adm_cand_shared_a3 <= adm_cand_shared_a2;
     adm_cand_free_a3 <= adm_cand_free_a2;
@@ -841,7 +858,7 @@ module slb_adm (
     .NUM_PRIOS(NUM_PRIOS),
     .CAND_W(CAND_W),
     .CAND_SH_W(CAND_SH_W),
-    .CREDIT_W(CREDIT_W),
+    .NET_W(NET_W),
     .SHIFT_UP_W(SHIFT_UP_W),
     .SHIFT_DN_W(SHIFT_DN_W)
   ) u_resolve (
@@ -877,12 +894,14 @@ module slb_adm (
     .rel_pg_hit(adm_rel_pg_hit_a3),
     .rel_pool_hit(adm_rel_pool_hit_a3),
     .rel_valid(adm_rel_valid_a3),
-    .rel_total_old(adm_rel_total_a3),
-    .rel_ghdrm_old(adm_rel_ghdrm_a3),
+    .net_total_old(adm_net_total_a3),
+    .net_ghdrm_old(adm_net_ghdrm_a3),
     .rel_cm_min(rel_cm_min),
     .rel_cm_shared(rel_cm_shared),
     .rel_cm_hdrm(rel_cm_hdrm),
     .rel_cm_ghdrm(rel_cm_ghdrm),
+    .rel_level(rel_level_cm),
+    .rel_total(rel_total_cm),
     .take_min(adm_take_min_a3),
     .take_shared(adm_take_shared_a3),
     .take_hdrm(adm_take_hdrm_a3),

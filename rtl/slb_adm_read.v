@@ -8,7 +8,8 @@ module slb_adm_read (
   cfg_min_limit,
   cfg_hdrm_limit,
   cfg_xoff_thr,
-  cfg_alpha,
+  pg_shift_up,
+  pg_shift_dn,
   cfg_lossless,
   cnt_pg_min,
   cnt_pg_shared,
@@ -85,7 +86,8 @@ module slb_adm_read (
   input wire [NUM_PGS*CNT_W-1:0] cfg_min_limit;
   input wire [NUM_PGS*CNT_W-1:0] cfg_hdrm_limit;
   input wire [NUM_PGS*CNT_W-1:0] cfg_xoff_thr;
-  input wire [NUM_PGS*ALPHA_W-1:0] cfg_alpha;
+  input wire [NUM_PGS*SHIFT_UP_W-1:0] pg_shift_up;
+  input wire [NUM_PGS*SHIFT_DN_W-1:0] pg_shift_dn;
   input wire [NUM_PGS-1:0] cfg_lossless;
   input wire [NUM_PGS*CNT_W-1:0] cnt_pg_min;
   input wire [NUM_PGS*CNT_W-1:0] cnt_pg_shared;
@@ -153,19 +155,9 @@ module slb_adm_read (
   assign pg_hdrm = cnt_pg_hdrm[pg*CNT_W+:CNT_W];
   assign pg_ghdrm = cnt_pg_ghdrm[pg*CNT_W+:CNT_W];
 
-  // alpha codes above ALPHA_MAX act as ALPHA_MAX
-  wire [ALPHA_W-1:0] alpha_code = cfg_alpha[pg*ALPHA_W+:ALPHA_W];
-  wire [ALPHA_W-1:0] alpha = alpha_code > ALPHA_MAX ? ALPHA_MAX : alpha_code;
-  wire alpha_below_one = alpha < ALPHA_ONE;
-  // only the low bits of each difference can be set in its own range
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ALPHA_W-1:0] alpha_up = alpha - ALPHA_ONE;
-  wire [ALPHA_W-1:0] alpha_dn = ALPHA_ONE - alpha;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // one of the two shifts is always zero
-  assign shift_up = alpha_below_one ? {SHIFT_UP_W{1'b0}} : alpha_up[SHIFT_UP_W-1:0];
-  assign shift_dn = alpha_below_one ? alpha_dn[SHIFT_DN_W-1:0] : {SHIFT_DN_W{1'b0}};
+  // alpha comes decoded per pg, so only selects stand behind the lane index
+  assign shift_up = pg_shift_up[pg*SHIFT_UP_W+:SHIFT_UP_W];
+  assign shift_dn = pg_shift_dn[pg*SHIFT_DN_W+:SHIFT_DN_W];
   assign scale_up = {{(SCALE_UP_W - 1) {1'b0}}, 1'b1} << shift_up;
   assign scale_dn = {{(SCALE_DN_W - 1) {1'b0}}, 1'b1} << shift_dn;
   assign free = pool_free[pool*BASE_W+:BASE_W];

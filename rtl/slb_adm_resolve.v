@@ -31,12 +31,14 @@ module slb_adm_resolve (
   rel_pg_hit,
   rel_pool_hit,
   rel_valid,
-  rel_total_old,
-  rel_ghdrm_old,
+  net_total_old,
+  net_ghdrm_old,
   rel_cm_min,
   rel_cm_shared,
   rel_cm_hdrm,
   rel_cm_ghdrm,
+  rel_level,
+  rel_total,
   take_min,
   take_shared,
   take_hdrm,
@@ -51,11 +53,13 @@ module slb_adm_resolve (
   /* verilator lint_on UNUSEDPARAM */
   parameter CAND_W = 11;
   parameter CAND_SH_W = 18;
-  parameter CREDIT_W = 9;
+  parameter NET_W = 10;
   parameter SHIFT_UP_W = 2;
   parameter SHIFT_DN_W = 3;
 
   localparam VEC_W = NUM_LANES * CELL_W;
+  localparam LEVEL_W = CELL_W + 2;
+  localparam LEVEL_VEC_W = NUM_LANES * LEVEL_W;
   localparam SCALE_UP_W = 1 << SHIFT_UP_W;
   localparam SCALE_DN_W = 1 << SHIFT_DN_W;
 
@@ -125,18 +129,21 @@ module slb_adm_resolve (
   input wire [NUM_LANES-1:0] high_total;
   input wire [NUM_LANES-1:0] high_xoff;
 
-  // release group t-1 and the parts of group t-2
+  // release group t-1, and the net change of the buffer total and global
+  // headroom by group t-2
   input wire [NUM_LANES*SCALE_UP_W-1:0] scale_up_all;
   input wire [NUM_LANES*SCALE_DN_W-1:0] scale_dn_all;
   input wire [NUM_LANES*NUM_LANES-1:0] rel_pg_hit;
   input wire [NUM_LANES*NUM_LANES-1:0] rel_pool_hit;
   input wire [NUM_LANES-1:0] rel_valid;
-  input wire [CREDIT_W-1:0] rel_total_old;
-  input wire [CREDIT_W-1:0] rel_ghdrm_old;
+  input wire [NET_W-1:0] net_total_old;
+  input wire [NET_W-1:0] net_ghdrm_old;
   input wire [VEC_W-1:0] rel_cm_min;
   input wire [VEC_W-1:0] rel_cm_shared;
   input wire [VEC_W-1:0] rel_cm_hdrm;
   input wire [VEC_W-1:0] rel_cm_ghdrm;
+  input wire [LEVEL_VEC_W-1:0] rel_level;
+  input wire [LEVEL_VEC_W-1:0] rel_total;
 
   // outcome of this group
   output wire [NUM_LANES-1:0] take_min;
@@ -186,7 +193,7 @@ module slb_adm_resolve (
   // The credits stay in carry-save form, so the only carry chain behind
   // rel_cm_* is the sign of each compare. The buffer total and global
   // headroom credits also take in group t-2 and are the same for every lane.
-  localparam NUM_TOTAL_TERMS = 2 * NUM_LANES + 1;
+  localparam NUM_TOTAL_TERMS = NUM_LANES + 1;
   localparam NUM_GHDRM_TERMS = NUM_LANES + 1;
 
   function [CMP_W-1:0] widen;
@@ -201,6 +208,14 @@ module slb_adm_resolve (
     input hit;
     begin
       part = {{(CMP_W - CELL_W) {1'b0}}, {CELL_W{hit}} & value};
+    end
+  endfunction
+
+  function [CMP_W-1:0] level_part;
+    input [LEVEL_W-1:0] value;
+    input hit;
+    begin
+      level_part = {{(CMP_W - LEVEL_W) {1'b0}}, {LEVEL_W{hit}} & value};
     end
   endfunction
 
@@ -226,33 +241,16 @@ module slb_adm_resolve (
   wire [CMP_W-1:0] credit_ghdrm_sum;
   wire [CMP_W-1:0] credit_ghdrm_carry;
 
-  assign credit_total_terms[CMP_W-1:0] = {{(CMP_W - CREDIT_W) {1'b0}}, rel_total_old};
-  assign credit_ghdrm_terms[CMP_W-1:0] = {{(CMP_W - CREDIT_W) {1'b0}}, rel_ghdrm_old};
+  assign credit_total_terms[CMP_W-1:0] = {{(CMP_W - NET_W) {net_total_old[NET_W-1]}},
+      net_total_old};
+  assign credit_ghdrm_terms[CMP_W-1:0] = {{(CMP_W - NET_W) {net_ghdrm_old[NET_W-1]}},
+      net_ghdrm_old};
 
-  // Each release lane's four parts are compressed before its valid bit
-  // gates them, so the registered valid bits stay off the front of the tree.
+  // each release lane's drain, added up beside the commit bus
   generate
     for (k = 0; k < NUM_LANES; k = k + 1) begin : g_credit
-      wire [4*CMP_W-1:0] lane_parts = {
-        part(rel_cm_ghdrm[k*CELL_W+:CELL_W], 1'b1),
-        part(rel_cm_hdrm[k*CELL_W+:CELL_W], 1'b1),
-        part(rel_cm_shared[k*CELL_W+:CELL_W], 1'b1),
-        part(rel_cm_min[k*CELL_W+:CELL_W], 1'b1)
-      };
-      wire [CMP_W-1:0] lane_sum;
-      wire [CMP_W-1:0] lane_carry;
-
-      slb_csa #(
-        .NUM_TERMS(4),
-        .WIDTH(CMP_W)
-      ) u_lane (
-        .terms(lane_parts),
-        .sum(lane_sum),
-        .carry(lane_carry)
-      );
-
-      assign credit_total_terms[(1+2*k)*CMP_W+:2*CMP_W] = {{CMP_W{rel_valid[k]}} & lane_carry,
-          {CMP_W{rel_valid[k]}} & lane_sum};
+      assign credit_total_terms[(1+k)*CMP_W+:CMP_W] =
+          level_part(rel_total[k*LEVEL_W+:LEVEL_W], rel_valid[k]);
       assign credit_ghdrm_terms[(1+k)*CMP_W+:CMP_W] =
           part(rel_cm_ghdrm[k*CELL_W+:CELL_W], rel_valid[k]);
     end
@@ -296,19 +294,17 @@ module slb_adm_resolve (
       wire [NUM_LANES*CMP_W-1:0] min_terms;
       wire [NUM_LANES*CMP_W-1:0] hdrm_terms;
       wire [NUM_LANES*CMP_W-1:0] free_terms;
-      wire [3*NUM_LANES*CMP_W-1:0] level_terms;
+      wire [NUM_LANES*CMP_W-1:0] level_terms;
       wire [2*NUM_LANES*CMP_SH_W-1:0] shared_terms;
       genvar lane;
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
         wire [CELL_W-1:0] shared_part = rel_cm_shared[lane*CELL_W+:CELL_W];
         wire [CELL_W-1:0] hdrm_part = rel_cm_hdrm[lane*CELL_W+:CELL_W];
-        wire [CELL_W-1:0] ghdrm_part = rel_cm_ghdrm[lane*CELL_W+:CELL_W];
         assign min_terms[lane*CMP_W+:CMP_W] = part(rel_cm_min[lane*CELL_W+:CELL_W], pg_hits[lane]);
         assign hdrm_terms[lane*CMP_W+:CMP_W] = part(hdrm_part, pg_hits[lane]);
         assign free_terms[lane*CMP_W+:CMP_W] = part(shared_part, pool_hits[lane]);
-        assign level_terms[3*lane*CMP_W+:CMP_W] = part(shared_part, pg_hits[lane]);
-        assign level_terms[(3*lane+1)*CMP_W+:CMP_W] = part(hdrm_part, pg_hits[lane]);
-        assign level_terms[(3*lane+2)*CMP_W+:CMP_W] = part(ghdrm_part, pg_hits[lane]);
+        assign level_terms[lane*CMP_W+:CMP_W] =
+            level_part(rel_level[lane*LEVEL_W+:LEVEL_W], pg_hits[lane]);
         assign shared_terms[2*lane*CMP_SH_W+:CMP_SH_W] =
             part_scaled(shared_part, pool_hits[lane], scale_up);
         assign shared_terms[(2*lane+1)*CMP_SH_W+:CMP_SH_W] =
@@ -354,7 +350,7 @@ module slb_adm_resolve (
       );
 
       slb_csa #(
-        .NUM_TERMS(3 * NUM_LANES),
+        .NUM_TERMS(NUM_LANES),
         .WIDTH(CMP_W)
       ) u_credit_level (
         .terms(level_terms),

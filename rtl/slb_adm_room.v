@@ -30,8 +30,6 @@ module slb_adm_room (
   cm_cells,
   cm_term_pool,
   cm_term_pg,
-  cm_admit_cells,
-  cm_ghdrm_cells,
   rel_cm_min,
   rel_cm_shared,
   rel_cm_hdrm,
@@ -118,8 +116,6 @@ module slb_adm_room (
   input wire [VEC_W-1:0] cm_cells;
   input wire [NUM_LANES*TERM_SH_W-1:0] cm_term_pool;
   input wire [NUM_LANES*TERM_SH_W-1:0] cm_term_pg;
-  input wire [VEC_W-1:0] cm_admit_cells;
-  input wire [VEC_W-1:0] cm_ghdrm_cells;
   input wire [VEC_W-1:0] rel_cm_min;
   input wire [VEC_W-1:0] rel_cm_shared;
   input wire [VEC_W-1:0] rel_cm_hdrm;
@@ -307,8 +303,6 @@ module slb_adm_room (
   wire [SUM_W-1:0] adm_add_level_sum_a2;
   wire [SUM_W-1:0] adm_sub_shared_sum_a2;
   wire [SUM_W-1:0] adm_sub_ghdrm_sum_a2;
-  wire [SUM_W-1:0] adm_cm_ghdrm_sum_a2;
-  wire [SUM_W-1:0] adm_cm_admit_sum_a2;
   wire [SUM_W-1:0] adm_add_pool_sum_a2;
   wire [SUM_W-1:0] adm_sub_pool_sum_a2;
 
@@ -363,20 +357,6 @@ module slb_adm_room (
 
   slb_lane_sum #(
     .SUM_W(SUM_W)
-  ) u_cm_ghdrm_sum (
-    .fields(cm_ghdrm_cells),
-    .sum(adm_cm_ghdrm_sum_a2)
-  );
-
-  slb_lane_sum #(
-    .SUM_W(SUM_W)
-  ) u_cm_admit_sum (
-    .fields(cm_admit_cells),
-    .sum(adm_cm_admit_sum_a2)
-  );
-
-  slb_lane_sum #(
-    .SUM_W(SUM_W)
   ) u_add_pool_sum (
     .fields(adm_add_pool_a2),
     .sum(adm_add_pool_sum_a2)
@@ -389,25 +369,18 @@ module slb_adm_room (
     .sum(adm_sub_pool_sum_a2)
   );
 
-  // each room is one sum of the reads, the length and both forwarded groups
+  // Rooms of the reads, the length and group t-3. Group t-2 moves a room by
+  // at most 189 cells either way, which its range allows for, so it becomes
+  // an offset of the candidates and stays off the range bits.
   wire [WIDE_W-1:0] adm_room_min_a2 = from_cnt(min_limit) - from_cnt(pg_min) - adm_cells_a2 -
-      from_delta(delta_min) - from_sum(adm_add_min_sum_a2) + from_sum(adm_sub_min_sum_a2);
+      from_delta(delta_min);
   wire [WIDE_W-1:0] adm_room_hdrm_a2 = from_cnt(hdrm_limit) - from_cnt(pg_hdrm) -
-      adm_cells_a2 - from_delta(delta_hdrm) - from_sum(adm_add_hdrm_sum_a2) +
-      from_sum(adm_sub_hdrm_sum_a2);
+      adm_cells_a2 - from_delta(delta_hdrm);
   wire [WIDE_W-1:0] adm_room_xoff_a2 = from_cnt(xoff_thr) - WIDE_ONE - from_cnt(pg_shared) -
-      from_cnt(pg_hdrm) - from_cnt(pg_ghdrm) - adm_cells_a2 - from_delta(delta_level) -
-      from_sum(adm_add_level_sum_a2) + from_sum(adm_sub_shared_sum_a2) + from_sum(adm_sub_hdrm_sum_a2) +
-      from_sum(adm_sub_ghdrm_sum_a2);
-
-  // the releases of group t-2 reach these two rooms as A3 credits
-  wire [WIDE_W-1:0] adm_room_ghdrm_a2 = from_base(ghdrm_free_base) - adm_cells_a2 -
-      from_sum(adm_cm_ghdrm_sum_a2);
-  wire [WIDE_W-1:0] adm_room_total_a2 = from_base(total_free_base) - adm_cells_a2 -
-      from_sum(adm_cm_admit_sum_a2);
-
-  wire [WIDE_W-1:0] adm_room_free_a2 = from_base(free) - adm_cells_a2 -
-      from_sum(adm_add_pool_sum_a2) + from_sum(adm_sub_pool_sum_a2);
+      from_cnt(pg_hdrm) - from_cnt(pg_ghdrm) - adm_cells_a2 - from_delta(delta_level);
+  wire [WIDE_W-1:0] adm_room_ghdrm_a2 = from_base(ghdrm_free_base) - adm_cells_a2;
+  wire [WIDE_W-1:0] adm_room_total_a2 = from_base(total_free_base) - adm_cells_a2;
+  wire [WIDE_W-1:0] adm_room_free_a2 = from_base(free) - adm_cells_a2;
 
   // One of the two shifts is always zero, so (F << up) - ((S + n) << dn) is
   // the shared room for every alpha. A1 shifts the reads, the length, the
@@ -419,51 +392,25 @@ module slb_adm_room (
   wire [WIDE_W-1:0] adm_cells_dn_a2 = {{(WIDE_W - TERM_SH_W) {1'b0}}, cells_dn};
   wire [WIDE_W-1:0] adm_delta_dn_a2 = {{(WIDE_W - DELTA_W - MAX_DN)
       {delta_shared_dn[DELTA_W+MAX_DN-1]}}, delta_shared_dn};
+  wire [WIDE_W-1:0] adm_room_shared_a2 = adm_free_up_a2 - adm_shared_dn_a2 - adm_cells_dn_a2 -
+      adm_delta_dn_a2;
 
-  // The shared room is the widest sum, so it is added up in carry-save form
-  // with a prefix adder at the end, which the range bits wait for. The
-  // release parts arrive last and go in last.
-  localparam NUM_SHARED_TERMS = 4 + 4 * NUM_LANES + 1;
-  localparam [WIDE_W-1:0] SHARED_ONES = 3 + 2 * NUM_LANES;
-  wire [NUM_SHARED_TERMS*WIDE_W-1:0] adm_shared_terms_a2;
-  wire [WIDE_W-1:0] adm_shared_sum_a2;
-  wire [WIDE_W-1:0] adm_shared_carry_a2;
-
-  assign adm_shared_terms_a2[5*WIDE_W-1:0] = {SHARED_ONES, ~adm_delta_dn_a2, ~adm_cells_dn_a2,
-      ~adm_shared_dn_a2, adm_free_up_a2};
-  generate
-    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_shared
-      localparam ADDS = 5 + 2 * lane;
-      localparam PARTS = 5 + 2 * NUM_LANES + 2 * lane;
-      assign adm_shared_terms_a2[ADDS*WIDE_W+:2*WIDE_W] = {
-        ~from_term(adm_add_pg_dn_a2[lane*TERM_SH_W+:TERM_SH_W]),
-        ~from_term(adm_add_pool_up_a2[lane*TERM_SH_W+:TERM_SH_W])
-      };
-      assign adm_shared_terms_a2[PARTS*WIDE_W+:2*WIDE_W] = {
-        scaled(adm_sub_shared_a2[lane*CELL_W+:CELL_W], scale_dn),
-        scaled(adm_sub_pool_a2[lane*CELL_W+:CELL_W], scale_up_wide)
-      };
-    end
-  endgenerate
-
-  slb_csa #(
-    .NUM_TERMS(NUM_SHARED_TERMS),
-    .WIDTH(WIDE_W)
-  ) u_shared_sum (
-    .terms(adm_shared_terms_a2),
-    .sum(adm_shared_sum_a2),
-    .carry(adm_shared_carry_a2)
-  );
-
-  wire [WIDE_W-1:0] adm_room_shared_a2 = fast_sum(adm_shared_sum_a2, adm_shared_carry_a2);
-
-  // The candidates take the low bits of the same room from a plain sum,
-  // which synthesis orders by arrival and which is faster for them than the
-  // fixed tree above. The range bits take the prefix sum.
+  // offsets of group t-2: cells drained less cells charged
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [WIDE_W-1:0] adm_room_shared_low_a2 = adm_free_up_a2 - term_sum(adm_add_pool_up_a2) +
-      scaled_sum(adm_sub_pool_a2, scale_up_wide) - adm_shared_dn_a2 - adm_cells_dn_a2 -
-      adm_delta_dn_a2 - term_sum(adm_add_pg_dn_a2) + scaled_sum(adm_sub_shared_a2, scale_dn);
+  wire [WIDE_W-1:0] adm_offset_min_a2 = from_sum(adm_sub_min_sum_a2) -
+      from_sum(adm_add_min_sum_a2);
+  wire [WIDE_W-1:0] adm_offset_hdrm_a2 = from_sum(adm_sub_hdrm_sum_a2) -
+      from_sum(adm_add_hdrm_sum_a2);
+  wire [WIDE_W-1:0] adm_offset_xoff_a2 = from_sum(adm_sub_shared_sum_a2) +
+      from_sum(adm_sub_hdrm_sum_a2) + from_sum(adm_sub_ghdrm_sum_a2) -
+      from_sum(adm_add_level_sum_a2);
+  wire [WIDE_W-1:0] adm_offset_free_a2 = from_sum(adm_sub_pool_sum_a2) -
+      from_sum(adm_add_pool_sum_a2);
+  wire [WIDE_W-1:0] adm_offset_ghdrm_a2 = {WIDE_W{1'b0}};
+  wire [WIDE_W-1:0] adm_offset_total_a2 = {WIDE_W{1'b0}};
+  wire [WIDE_W-1:0] adm_offset_shared_a2 = scaled_sum(adm_sub_pool_a2, scale_up_wide) +
+      scaled_sum(adm_sub_shared_a2, scale_dn) - term_sum(adm_add_pool_up_a2) -
+      term_sum(adm_add_pg_dn_a2);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A1 forms what each earlier lane takes off each room if it lands in that
@@ -527,6 +474,7 @@ module slb_adm_room (
   ) u_cand_min (
     .room(adm_room_min_a2),
     .room_low(adm_room_min_a2[CAND_W-1:0]),
+    .offset(adm_offset_min_a2[CAND_W-1:0]),
     .takes(adm_take_pg_a2),
     .cands(cand_min),
     .room_fits(min_fits),
@@ -540,7 +488,8 @@ module slb_adm_room (
     .ROOM_W(ROOM_SH_W)
   ) u_cand_shared (
     .room(adm_room_shared_a2),
-    .room_low(adm_room_shared_low_a2[CAND_SH_W-1:0]),
+    .room_low(adm_room_shared_a2[CAND_SH_W-1:0]),
+    .offset(adm_offset_shared_a2[CAND_SH_W-1:0]),
     .takes(adm_take_shared_a2),
     .cands(cand_shared),
     .room_fits(shared_fits),
@@ -555,6 +504,7 @@ module slb_adm_room (
   ) u_cand_free (
     .room(adm_room_free_a2),
     .room_low(adm_room_free_a2[CAND_W-1:0]),
+    .offset(adm_offset_free_a2[CAND_W-1:0]),
     .takes(adm_take_pool_a2),
     .cands(cand_free),
     .room_fits(free_fits),
@@ -569,6 +519,7 @@ module slb_adm_room (
   ) u_cand_hdrm (
     .room(adm_room_hdrm_a2),
     .room_low(adm_room_hdrm_a2[CAND_W-1:0]),
+    .offset(adm_offset_hdrm_a2[CAND_W-1:0]),
     .takes(adm_take_pg_a2),
     .cands(cand_hdrm),
     .room_fits(hdrm_fits),
@@ -583,6 +534,7 @@ module slb_adm_room (
   ) u_cand_ghdrm (
     .room(adm_room_ghdrm_a2),
     .room_low(adm_room_ghdrm_a2[CAND_W-1:0]),
+    .offset(adm_offset_ghdrm_a2[CAND_W-1:0]),
     .takes(adm_take_cells_a2),
     .cands(cand_ghdrm),
     .room_fits(ghdrm_fits),
@@ -597,6 +549,7 @@ module slb_adm_room (
   ) u_cand_total (
     .room(adm_room_total_a2),
     .room_low(adm_room_total_a2[CAND_W-1:0]),
+    .offset(adm_offset_total_a2[CAND_W-1:0]),
     .takes(adm_take_cells_a2),
     .cands(cand_total),
     .room_fits(total_fits),
@@ -611,6 +564,7 @@ module slb_adm_room (
   ) u_cand_xoff (
     .room(adm_room_xoff_a2),
     .room_low(adm_room_xoff_a2[CAND_W-1:0]),
+    .offset(adm_offset_xoff_a2[CAND_W-1:0]),
     .takes(adm_take_pg_a2),
     .cands(cand_xoff),
     .room_fits(xoff_fits),

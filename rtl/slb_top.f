@@ -12,6 +12,7 @@ rtl/slb_adm_read.v
 rtl/slb_adm_resolve.v
 rtl/slb_adm_sign.v
 rtl/slb_lane_sum.v
+rtl/slb_adm_alpha.v
 rtl/slb_rel.v
 rtl/slb_ecn.v
 rtl/slb_csa.v
