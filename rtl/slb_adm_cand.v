@@ -24,11 +24,10 @@ module slb_adm_cand (
   output wire room_fits;
   output wire room_high;
 
-  // A room outside ROOM_W bits keeps its sign through any subset of the
-  // terms and any credit, so the resolve stage passes or fails all its
+  // A room outside ROOM_W bits keeps its sign through its offset, any subset
+  // of the terms and any credit, so the resolve stage passes or fails all its
   // candidates on room_high alone. Inside the range the low CAND_W bits of
-  // the room are its value, and a candidate needs no saturation. They come
-  // as room_low, which may be a sum of their own.
+  // the room are its value, and a candidate needs no saturation.
   assign room_high = room[WIDE_W-1];
   assign room_fits = (room[WIDE_W-1:ROOM_W-1] == {(WIDE_W - ROOM_W + 1) {1'b0}}) ||
       (room[WIDE_W-1:ROOM_W-1] == {(WIDE_W - ROOM_W + 1) {1'b1}});

@@ -229,27 +229,6 @@ module slb_adm_room (
     end
   endfunction
 
-  // a + b, with the carries formed by a parallel prefix
-  function [WIDE_W-1:0] fast_sum;
-    input [WIDE_W-1:0] a;
-    input [WIDE_W-1:0] b;
-    reg [WIDE_W-1:0] carry_out;
-    reg [WIDE_W-1:0] passes;
-    integer span;
-    integer index;
-    begin
-      carry_out = a & b;
-      passes = a | b;
-      for (span = 1; span < WIDE_W; span = span * 2) begin
-        for (index = WIDE_W - 1; index >= span; index = index - 1) begin
-          carry_out[index] = carry_out[index] | (passes[index] & carry_out[index-span]);
-          passes[index] = passes[index] & passes[index-span];
-        end
-      end
-      fast_sum = a ^ b ^ {carry_out[WIDE_W-2:0], 1'b0};
-    end
-  endfunction
-
   wire [SCALE_DN_W-1:0] scale_up_wide = {{(SCALE_DN_W - SCALE_UP_W) {1'b0}}, scale_up};
   wire [WIDE_W-1:0] adm_cells_a2 = {{(WIDE_W - CELL_W) {1'b0}}, cells};
 
@@ -406,8 +385,6 @@ module slb_adm_room (
       from_sum(adm_add_level_sum_a2);
   wire [WIDE_W-1:0] adm_offset_free_a2 = from_sum(adm_sub_pool_sum_a2) -
       from_sum(adm_add_pool_sum_a2);
-  wire [WIDE_W-1:0] adm_offset_ghdrm_a2 = {WIDE_W{1'b0}};
-  wire [WIDE_W-1:0] adm_offset_total_a2 = {WIDE_W{1'b0}};
   wire [WIDE_W-1:0] adm_offset_shared_a2 = scaled_sum(adm_sub_pool_a2, scale_up_wide) +
       scaled_sum(adm_sub_shared_a2, scale_dn) - term_sum(adm_add_pool_up_a2) -
       term_sum(adm_add_pg_dn_a2);
@@ -534,7 +511,7 @@ module slb_adm_room (
   ) u_cand_ghdrm (
     .room(adm_room_ghdrm_a2),
     .room_low(adm_room_ghdrm_a2[CAND_W-1:0]),
-    .offset(adm_offset_ghdrm_a2[CAND_W-1:0]),
+    .offset({CAND_W{1'b0}}),
     .takes(adm_take_cells_a2),
     .cands(cand_ghdrm),
     .room_fits(ghdrm_fits),
@@ -549,7 +526,7 @@ module slb_adm_room (
   ) u_cand_total (
     .room(adm_room_total_a2),
     .room_low(adm_room_total_a2[CAND_W-1:0]),
-    .offset(adm_offset_total_a2[CAND_W-1:0]),
+    .offset({CAND_W{1'b0}}),
     .takes(adm_take_cells_a2),
     .cands(cand_total),
     .room_fits(total_fits),
