@@ -131,6 +131,7 @@ module slb_adm (
   localparam CAND_SH_W = ROOM_SH_W + 1;
   localparam TERM_SH_W = 13;
   localparam CREDIT_W = 9;
+  localparam NET_W = CREDIT_W + 1;
   localparam SHIFT_UP_W = 2;
   localparam SHIFT_DN_W = 3;
   localparam VEC_W = NUM_LANES * CELL_W;
@@ -155,39 +156,6 @@ module slb_adm (
     input [CNT_W-1:0] value;
     begin
       base_cnt = {{(BASE_W - CNT_W) {1'b0}}, value};
-    end
-  endfunction
-
-  function [BASE_W-1:0] base_sum;
-    input [VEC_W-1:0] value;
-    integer lane;
-    begin
-      base_sum = {BASE_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        base_sum = base_sum + {{(BASE_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]};
-      end
-    end
-  endfunction
-
-  function [CREDIT_W-1:0] level_sum;
-    input [LEVEL_VEC_W-1:0] value;
-    integer lane;
-    begin
-      level_sum = {CREDIT_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        level_sum = level_sum + {{(CREDIT_W - LEVEL_W) {1'b0}}, value[lane*LEVEL_W+:LEVEL_W]};
-      end
-    end
-  endfunction
-
-  function [CREDIT_W-1:0] narrow_sum;
-    input [VEC_W-1:0] value;
-    integer lane;
-    begin
-      narrow_sum = {CREDIT_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        narrow_sum = narrow_sum + {{(CREDIT_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]};
-      end
     end
   endfunction
 
@@ -303,17 +271,67 @@ module slb_adm (
   endgenerate
 
   // pool, global headroom and buffer space left before the group
+  wire [BASE_W-1:0] adm_ghdrm_sum_cm;
+  wire [BASE_W-1:0] adm_admit_sum_cm;
+  wire [BASE_W-1:0] rel_min_sum_cm;
+  wire [BASE_W-1:0] rel_shared_sum_cm;
+  wire [BASE_W-1:0] rel_hdrm_sum_cm;
+  wire [BASE_W-1:0] rel_ghdrm_sum_cm;
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_adm_ghdrm_sum (
+    .fields(adm_ghdrm_cells_cm),
+    .sum(adm_ghdrm_sum_cm)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_adm_admit_sum (
+    .fields(adm_admit_cells_cm),
+    .sum(adm_admit_sum_cm)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_rel_min_sum (
+    .fields(rel_all_min_cm),
+    .sum(rel_min_sum_cm)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_rel_shared_sum (
+    .fields(rel_all_shared_cm),
+    .sum(rel_shared_sum_cm)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_rel_hdrm_sum (
+    .fields(rel_all_hdrm_cm),
+    .sum(rel_hdrm_sum_cm)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(BASE_W)
+  ) u_rel_ghdrm_sum (
+    .fields(rel_all_ghdrm_cm),
+    .sum(rel_ghdrm_sum_cm)
+  );
+
   wire [NUM_POOLS*BASE_W-1:0] adm_pool_free_a1;
   wire [BASE_W-1:0] adm_ghdrm_free_a1 = base_cnt(cfg_ghdrm_size) - base_cnt(cnt_ghdrm_used) -
-      base_sum(adm_ghdrm_cells_cm) + base_sum(rel_all_ghdrm_cm);
-  wire [BASE_W-1:0] adm_total_free_a1 = BASE_BUFFER - base_cnt(cnt_total) -
-      base_sum(adm_admit_cells_cm) + base_sum(rel_all_min_cm) + base_sum(rel_all_shared_cm) +
-      base_sum(rel_all_hdrm_cm) + base_sum(rel_all_ghdrm_cm);
+      adm_ghdrm_sum_cm + rel_ghdrm_sum_cm;
+  wire [BASE_W-1:0] adm_total_free_a1 = BASE_BUFFER - base_cnt(cnt_total) - adm_admit_sum_cm +
+      rel_min_sum_cm + rel_shared_sum_cm + rel_hdrm_sum_cm + rel_ghdrm_sum_cm;
 
   generate
     for (k = 0; k < NUM_POOLS; k = k + 1) begin : g_pool
       wire [VEC_W-1:0] add_cells;
       wire [VEC_W-1:0] sub_cells;
+      wire [BASE_W-1:0] add_sum;
+      wire [BASE_W-1:0] sub_sum;
       genvar lane;
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
         assign add_cells[lane*CELL_W+:CELL_W] = {CELL_W{adm_take_shared_a4[lane] &&
@@ -321,10 +339,40 @@ module slb_adm (
         assign sub_cells[lane*CELL_W+:CELL_W] = {CELL_W{rel_cm_valid[lane] &&
             rel_cm_pool[lane*POOL_W+:POOL_W] == k}} & rel_cm_shared[lane*CELL_W+:CELL_W];
       end
+
+      slb_lane_sum #(
+        .SUM_W(BASE_W)
+      ) u_add_sum (
+        .fields(add_cells),
+        .sum(add_sum)
+      );
+
+      slb_lane_sum #(
+        .SUM_W(BASE_W)
+      ) u_sub_sum (
+        .fields(sub_cells),
+        .sum(sub_sum)
+      );
+
       assign adm_pool_free_a1[k*BASE_W+:BASE_W] = base_cnt(cfg_pool_size[k*CNT_W+:CNT_W]) -
-          base_cnt(cnt_pool_used[k*CNT_W+:CNT_W]) - base_sum(add_cells) + base_sum(sub_cells);
+          base_cnt(cnt_pool_used[k*CNT_W+:CNT_W]) - add_sum + sub_sum;
     end
   endgenerate
+
+  // alpha of every pg, decoded ahead of the reads
+  wire [NUM_PGS*SHIFT_UP_W-1:0] adm_pg_shift_up;
+  wire [NUM_PGS*SHIFT_DN_W-1:0] adm_pg_shift_dn;
+
+  slb_adm_alpha #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS),
+    .SHIFT_UP_W(SHIFT_UP_W),
+    .SHIFT_DN_W(SHIFT_DN_W)
+  ) u_alpha (
+    .cfg_alpha(cfg_alpha),
+    .shift_up(adm_pg_shift_up),
+    .shift_dn(adm_pg_shift_dn)
+  );
 
   // A1: checks, reads by the indices at the port, group t-3
 
@@ -389,7 +437,8 @@ module slb_adm (
         .cfg_min_limit(cfg_min_limit),
         .cfg_hdrm_limit(cfg_hdrm_limit),
         .cfg_xoff_thr(cfg_xoff_thr),
-        .cfg_alpha(cfg_alpha),
+        .pg_shift_up(adm_pg_shift_up),
+        .pg_shift_dn(adm_pg_shift_dn),
         .cfg_lossless(cfg_lossless),
         .cnt_pg_min(cnt_pg_min),
         .cnt_pg_shared(cnt_pg_shared),
@@ -627,8 +676,6 @@ module slb_adm (
         .cm_cells(adm_cells_a4),
         .cm_term_pool(adm_cm_term_pool_a2[k*NUM_LANES*TERM_SH_W+:NUM_LANES*TERM_SH_W]),
         .cm_term_pg(adm_cm_term_pg_a2[k*NUM_LANES*TERM_SH_W+:NUM_LANES*TERM_SH_W]),
-        .cm_admit_cells(adm_admit_cells_cm),
-        .cm_ghdrm_cells(adm_ghdrm_cells_cm),
         .rel_cm_min(rel_cm_min),
         .rel_cm_shared(rel_cm_shared),
         .rel_cm_hdrm(rel_cm_hdrm),
@@ -672,8 +719,10 @@ module slb_adm (
     end
   endgenerate
 
-  // the releases of group t-2 reach the buffer total and global headroom
-  // rooms as credits in A3 together with group t-1, off the A2 path
+  // Group t-2 reaches the buffer total and global headroom rooms in A3, as
+  // the registered net of its releases and admissions beside the credits of
+  // release group t-1. These two rooms do not depend on the pg, so the
+  // admission outcome bits stay off the candidates.
   wire [LEVEL_VEC_W-1:0] rel_total_a2;
   wire [VEC_W-1:0] rel_ghdrm_a2;
 
@@ -686,8 +735,26 @@ module slb_adm (
     end
   endgenerate
 
-  reg [CREDIT_W-1:0] adm_rel_total_a3;
-  reg [CREDIT_W-1:0] adm_rel_ghdrm_a3;
+  wire [CREDIT_W-1:0] rel_total_sum_a2;
+  wire [CREDIT_W-1:0] rel_ghdrm_sum_a2;
+
+  slb_lane_sum #(
+    .FIELD_W(LEVEL_W),
+    .SUM_W(CREDIT_W)
+  ) u_rel_total_a2 (
+    .fields(rel_total_a2),
+    .sum(rel_total_sum_a2)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(CREDIT_W)
+  ) u_rel_ghdrm_a2 (
+    .fields(rel_ghdrm_a2),
+    .sum(rel_ghdrm_sum_a2)
+  );
+
+  reg [NET_W-1:0] adm_net_total_a3;
+  reg [NET_W-1:0] adm_net_ghdrm_a3;
   reg [NUM_LANES*SCALE_UP_W-1:0] adm_scale_up_a3;
   reg [NUM_LANES*SCALE_DN_W-1:0] adm_scale_dn_a3;
   reg [NUM_CANDS*CAND_W-1:0] adm_cand_min_a3;
@@ -748,7 +815,7 @@ module slb_adm (
   always @(posedge clk) begin
     adm_scale_up_a3 <= adm_scale_up_a2;
     adm_scale_dn_a3 <= adm_scale_dn_a2;
-    adm_rel_total_a3 <= level_sum(rel_total_a2);
+    adm_net_total_a3 <= {1'b0, rel_total_sum_a2} - {1'b0, adm_admit_sum_cm[CREDIT_W-1:0]};
     adm_fits_min_a3 <= adm_fits_min_a2;
     adm_high_min_a3 <= adm_high_min_a2;
     adm_fits_shared_a3 <= adm_fits_shared_a2;
@@ -763,7 +830,7 @@ module slb_adm (
     adm_high_total_a3 <= adm_high_total_a2;
     adm_fits_xoff_a3 <= adm_fits_xoff_a2;
     adm_high_xoff_a3 <= adm_high_xoff_a2;
-    adm_rel_ghdrm_a3 <= narrow_sum(rel_ghdrm_a2);
+    adm_net_ghdrm_a3 <= {1'b0, rel_ghdrm_sum_a2} - {1'b0, adm_ghdrm_sum_cm[CREDIT_W-1:0]};
     adm_cand_min_a3 <= adm_cand_min_a2;
     adm_cand_shared_a3 <= adm_cand_shared_a2;
     adm_cand_free_a3 <= adm_cand_free_a2;
@@ -791,7 +858,7 @@ module slb_adm (
     .NUM_PRIOS(NUM_PRIOS),
     .CAND_W(CAND_W),
     .CAND_SH_W(CAND_SH_W),
-    .CREDIT_W(CREDIT_W),
+    .NET_W(NET_W),
     .SHIFT_UP_W(SHIFT_UP_W),
     .SHIFT_DN_W(SHIFT_DN_W)
   ) u_resolve (
@@ -827,12 +894,14 @@ module slb_adm (
     .rel_pg_hit(adm_rel_pg_hit_a3),
     .rel_pool_hit(adm_rel_pool_hit_a3),
     .rel_valid(adm_rel_valid_a3),
-    .rel_total_old(adm_rel_total_a3),
-    .rel_ghdrm_old(adm_rel_ghdrm_a3),
+    .net_total_old(adm_net_total_a3),
+    .net_ghdrm_old(adm_net_ghdrm_a3),
     .rel_cm_min(rel_cm_min),
     .rel_cm_shared(rel_cm_shared),
     .rel_cm_hdrm(rel_cm_hdrm),
     .rel_cm_ghdrm(rel_cm_ghdrm),
+    .rel_level(rel_level_cm),
+    .rel_total(rel_total_cm),
     .take_min(adm_take_min_a3),
     .take_shared(adm_take_shared_a3),
     .take_hdrm(adm_take_hdrm_a3),

@@ -8,7 +8,8 @@ module slb_adm_read (
   cfg_min_limit,
   cfg_hdrm_limit,
   cfg_xoff_thr,
-  cfg_alpha,
+  pg_shift_up,
+  pg_shift_dn,
   cfg_lossless,
   cnt_pg_min,
   cnt_pg_shared,
@@ -85,7 +86,8 @@ module slb_adm_read (
   input wire [NUM_PGS*CNT_W-1:0] cfg_min_limit;
   input wire [NUM_PGS*CNT_W-1:0] cfg_hdrm_limit;
   input wire [NUM_PGS*CNT_W-1:0] cfg_xoff_thr;
-  input wire [NUM_PGS*ALPHA_W-1:0] cfg_alpha;
+  input wire [NUM_PGS*SHIFT_UP_W-1:0] pg_shift_up;
+  input wire [NUM_PGS*SHIFT_DN_W-1:0] pg_shift_dn;
   input wire [NUM_PGS-1:0] cfg_lossless;
   input wire [NUM_PGS*CNT_W-1:0] cnt_pg_min;
   input wire [NUM_PGS*CNT_W-1:0] cnt_pg_shared;
@@ -137,28 +139,6 @@ module slb_adm_read (
   output wire [DELTA_W-1:0] delta_level;
   output wire [DELTA_W+MAX_DN-1:0] delta_shared_dn;
 
-  function [DELTA_W-1:0] delta_sum;
-    input [VEC_W-1:0] value;
-    integer lane;
-    begin
-      delta_sum = {DELTA_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        delta_sum = delta_sum + {{(DELTA_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]};
-      end
-    end
-  endfunction
-
-  function [DELTA_W-1:0] level_sum;
-    input [LEVEL_VEC_W-1:0] value;
-    integer lane;
-    begin
-      level_sum = {DELTA_W{1'b0}};
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        level_sum = level_sum + {{(DELTA_W - LEVEL_W) {1'b0}}, value[lane*LEVEL_W+:LEVEL_W]};
-      end
-    end
-  endfunction
-
   // reads by the indices at the port
   assign pg = {{PRIO_W{1'b0}}, in_port} * PRIOS_PER_PORT + {{PORT_W{1'b0}}, prio};
   assign queue = {{PRIO_W{1'b0}}, eg_port} * PRIOS_PER_PORT + {{PORT_W{1'b0}}, tc};
@@ -175,19 +155,9 @@ module slb_adm_read (
   assign pg_hdrm = cnt_pg_hdrm[pg*CNT_W+:CNT_W];
   assign pg_ghdrm = cnt_pg_ghdrm[pg*CNT_W+:CNT_W];
 
-  // alpha codes above ALPHA_MAX act as ALPHA_MAX
-  wire [ALPHA_W-1:0] alpha_code = cfg_alpha[pg*ALPHA_W+:ALPHA_W];
-  wire [ALPHA_W-1:0] alpha = alpha_code > ALPHA_MAX ? ALPHA_MAX : alpha_code;
-  wire alpha_below_one = alpha < ALPHA_ONE;
-  // only the low bits of each difference can be set in its own range
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ALPHA_W-1:0] alpha_up = alpha - ALPHA_ONE;
-  wire [ALPHA_W-1:0] alpha_dn = ALPHA_ONE - alpha;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // one of the two shifts is always zero
-  assign shift_up = alpha_below_one ? {SHIFT_UP_W{1'b0}} : alpha_up[SHIFT_UP_W-1:0];
-  assign shift_dn = alpha_below_one ? alpha_dn[SHIFT_DN_W-1:0] : {SHIFT_DN_W{1'b0}};
+  // alpha comes decoded per pg, so only selects stand behind the lane index
+  assign shift_up = pg_shift_up[pg*SHIFT_UP_W+:SHIFT_UP_W];
+  assign shift_dn = pg_shift_dn[pg*SHIFT_DN_W+:SHIFT_DN_W];
   assign scale_up = {{(SCALE_UP_W - 1) {1'b0}}, 1'b1} << shift_up;
   assign scale_dn = {{(SCALE_DN_W - 1) {1'b0}}, 1'b1} << shift_dn;
   assign free = pool_free[pool*BASE_W+:BASE_W];
@@ -238,10 +208,76 @@ module slb_adm_read (
     end
   endgenerate
 
-  assign delta_min = delta_sum(add_min) - delta_sum(sub_min);
-  assign delta_hdrm = delta_sum(add_hdrm) - delta_sum(sub_hdrm);
-  assign delta_level = delta_sum(add_level) - level_sum(sub_level);
-  wire [DELTA_W-1:0] delta_shared = delta_sum(add_shared) - delta_sum(sub_shared);
+  wire [DELTA_W-1:0] add_min_sum;
+  wire [DELTA_W-1:0] sub_min_sum;
+  wire [DELTA_W-1:0] add_hdrm_sum;
+  wire [DELTA_W-1:0] sub_hdrm_sum;
+  wire [DELTA_W-1:0] add_level_sum;
+  wire [DELTA_W-1:0] sub_level_sum;
+  wire [DELTA_W-1:0] add_shared_sum;
+  wire [DELTA_W-1:0] sub_shared_sum;
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_add_min_sum (
+    .fields(add_min),
+    .sum(add_min_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_sub_min_sum (
+    .fields(sub_min),
+    .sum(sub_min_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_add_hdrm_sum (
+    .fields(add_hdrm),
+    .sum(add_hdrm_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_sub_hdrm_sum (
+    .fields(sub_hdrm),
+    .sum(sub_hdrm_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_add_level_sum (
+    .fields(add_level),
+    .sum(add_level_sum)
+  );
+
+  slb_lane_sum #(
+    .FIELD_W(LEVEL_W),
+    .SUM_W(DELTA_W)
+  ) u_sub_level_sum (
+    .fields(sub_level),
+    .sum(sub_level_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_add_shared_sum (
+    .fields(add_shared),
+    .sum(add_shared_sum)
+  );
+
+  slb_lane_sum #(
+    .SUM_W(DELTA_W)
+  ) u_sub_shared_sum (
+    .fields(sub_shared),
+    .sum(sub_shared_sum)
+  );
+
+  assign delta_min = add_min_sum - sub_min_sum;
+  assign delta_hdrm = add_hdrm_sum - sub_hdrm_sum;
+  assign delta_level = add_level_sum - sub_level_sum;
+  wire [DELTA_W-1:0] delta_shared = add_shared_sum - sub_shared_sum;
   assign delta_shared_dn = {{MAX_DN{delta_shared[DELTA_W-1]}}, delta_shared} << shift_dn;
 
 endmodule
