@@ -20,6 +20,15 @@ class slb_pins;
   bit rel_ect[3];
   bit rel_discard[3];
   bit pfc_ready[];
+  bit crd_valid[3];
+  int crd_port[3];
+  int crd_tc[3];
+  int crd_cells[3];
+  bit rx_tvalid;
+  bit [63:0] rx_tdata;
+  bit [7:0] rx_tkeep;
+  bit rx_tlast;
+  int rx_tuser;
   bit psel;
   bit penable;
   bit pwrite;
@@ -250,6 +259,7 @@ class slb_model;
   localparam int REG_GLOBAL_COUNT = 19;
   localparam int REG_ECN_SHADOW = 20;
   localparam int REG_ECN_ACTIVE = 21;
+  localparam int REG_EGRESS = 40;
 
   // ecn parameters of a queue
   localparam int ECN_KMIN = 0;
@@ -260,7 +270,7 @@ class slb_model;
   localparam bit [31:0] LFSR_TAPS = 32'h80200003;
   localparam int LFSR_STEPS = 16;
 
-  // quanta rate of port mode 3, which the specification leaves open
+  // quanta rate of port mode 3, QPC_50G in the specification
   int mode3_qpc_index = 0;
 
   // accumulator clocks before ready rises, none in the specification
@@ -315,11 +325,19 @@ class slb_model;
   bit xon_owed[];
   int gap_count[];
   int refresh_count[];
-  int unsigned phase[];
+  int unsigned phase;
   bit req_valid[];
   int req_kind[];
   int req_time;
   slb_xoff_start xoff_starts[$];
+
+  // quantum tick of the current clock, phase at its start and quanta yielded
+  int unsigned tick_phase;
+  int tick_yield;
+
+  // receive and egress side, and its events of the clock
+  slb_egress_model egress;
+  slb_side_events side_events;
 
   // apb slave
   bit apb_wait;
@@ -356,11 +374,12 @@ class slb_model;
     xon_owed = new[num_pgs];
     gap_count = new[num_ports];
     refresh_count = new[num_ports];
-    phase = new[num_ports];
     req_valid = new[num_ports];
     req_kind = new[num_pgs];
     admit_by_bucket = new[num_pgs * 4];
     drop_by_reason = new[num_pgs * 8];
+    side_events = new(num_queues);
+    egress = new(this);
     reset();
   endfunction
 
@@ -422,11 +441,15 @@ class slb_model;
     for (int p = 0; p < num_ports; p++) begin
       gap_count[p] = 0;
       refresh_count[p] = 0;
-      phase[p] = 0;
       req_valid[p] = 0;
     end
     xoff_starts.delete();
     req_time  = 0;
+    phase = 0;
+    tick_phase = 0;
+    tick_yield = 0;
+    egress.reset();
+    side_events.clear();
 
     apb_wait  = 0;
     apb_rdata = 0;
@@ -667,6 +690,8 @@ class slb_model;
     read_only = 0;
     write_only = 0;
 
+    if (egress.decode(word, index, field, read_only)) return REG_EGRESS;
+
     if (word >= 'h1000 && word < 'h5000) begin
       int base = (word < 'h3000) ? 'h1000 : 'h3000;
       int port = (word - base) / 'h200;
@@ -761,6 +786,7 @@ class slb_model;
       REG_QPC: return 32'h3FF_FFFF;
       REG_INT_STATUS, REG_INT_ENABLE: return 32'h1F;
       REG_SHADOW: return (field == THR_CFG) ? 32'h13F : 32'hFFFF;
+      REG_EGRESS: return egress.field_mask(field);
       default: return 32'hFFFF;
     endcase
   endfunction
@@ -792,6 +818,7 @@ class slb_model;
       REG_ACTIVE: return active[index*THR_FIELDS+field];
       REG_ECN_SHADOW: return ecn_shadow[index*ECN_FIELDS+field];
       REG_ECN_ACTIVE: return ecn_active[index*ECN_FIELDS+field];
+      REG_EGRESS: return egress.read_reg(field, index);
       REG_PG_COUNT:
       case (field)
         0: return committed.pg_min[index] & 'hFFFF;
@@ -832,6 +859,7 @@ class slb_model;
       REG_INT_ENABLE: int_enable = value[4:0];
       REG_SHADOW: shadow[index*THR_FIELDS+field] = value;
       REG_ECN_SHADOW: ecn_shadow[index*ECN_FIELDS+field] = value;
+      REG_EGRESS: egress.write_reg(field, index, value);
       REG_COMMIT: begin
         bit [31:0] ports = data & bytes;
         for (int p = 0; p < num_ports; p++) begin
@@ -909,7 +937,7 @@ class slb_model;
       bit due;
       int next_kind[] = new[num_prios];
 
-      quanta = advance_tick(p);
+      quanta = tick_yield;
 
       for (int i = 0; i < num_prios; i++) begin
         int pg = p * num_prios + i;
@@ -966,10 +994,10 @@ class slb_model;
     end
   endfunction
 
-  // phase accumulator of a port, returns the whole quanta of the clock
-  function int advance_tick(int port);
-    int unsigned sum = phase[port] + port_qpc();
-    phase[port] = sum & ((1 << FRAC_BITS) - 1);
+  // one phase accumulator for every port, returns the whole quanta of the clock
+  function int advance_tick();
+    int unsigned sum = phase + port_qpc();
+    phase = sum & ((1 << FRAC_BITS) - 1);
     return (int'(sum >> FRAC_BITS) > MAX_YIELD) ? MAX_YIELD : int'(sum >> FRAC_BITS);
   endfunction
 
@@ -1020,6 +1048,8 @@ class slb_model;
       end
     end
 
+    egress.predict_outputs(out);
+
     out.pready = apb_wait;
     if (apb_wait) begin
       out.prdata  = apb_write ? 0 : apb_rdata;
@@ -1051,7 +1081,7 @@ class slb_model;
       clocks_out_of_reset++;
       if (clocks_out_of_reset <= READY_DELAY) begin
         if (clocks_out_of_reset > READY_DELAY - tick_lead) begin
-          for (int p = 0; p < num_ports; p++) void'(advance_tick(p));
+          void'(advance_tick());
         end
         out.clear_outputs();
         return;
@@ -1060,6 +1090,10 @@ class slb_model;
     end
 
     predict_outputs(out, clock);
+    side_events.clear();
+    egress.report_events(side_events);
+    tick_phase = phase;
+    tick_yield = advance_tick();
 
     // apb, read value of the first access clock
     apb_complete = apb_wait;
@@ -1090,6 +1124,7 @@ class slb_model;
     // end of the clock, all on the committed state of this clock
     foreach (lfsr[k]) lfsr[k] = lfsr_advance(lfsr[k]);
     update_pfc(pins, clock);
+    egress.update(pins, clock);
     update_watermarks();
     update_service_pools(clock);
 

@@ -15,6 +15,9 @@ class slb_scoreboard #(
   // clock index, counted in rising edges like the drivers
   longint clock;
 
+  // the model has stepped the current clock, so it holds the outputs of the next
+  event stepped;
+
   int errors;
   longint checks;
   longint checks_by_kind[string];
@@ -77,17 +80,23 @@ class slb_scoreboard #(
       seen.rel_discard[k] = vif.rel_req_discard[k] === 1'b1;
     end
     for (int p = 0; p < num_ports; p++) seen.pfc_ready[p] = vif.pfc_req_ready[p] === 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      seen.crd_valid[k] = vif.crd_ret_valid[k] === 1'b1;
+      seen.crd_port[k] = field(32'(vif.crd_ret_port), k, port_w);
+      seen.crd_tc[k] = field(32'(vif.crd_ret_tc), k, prio_w);
+      seen.crd_cells[k] = field(32'(vif.crd_ret_cells), k, 8);
+    end
+    seen.rx_tvalid = vif.rx_tvalid === 1'b1;
+    seen.rx_tdata = vif.rx_tdata;
+    seen.rx_tkeep = vif.rx_tkeep;
+    seen.rx_tlast = vif.rx_tlast === 1'b1;
+    seen.rx_tuser = int'(vif.rx_tuser);
     seen.psel = vif.psel === 1'b1;
     seen.penable = vif.penable === 1'b1;
     seen.pwrite = vif.pwrite === 1'b1;
     seen.paddr = int'(vif.paddr);
     seen.pwdata = vif.pwdata;
     seen.pstrb = vif.pstrb;
-  endfunction
-
-  function logic [31:0] ones(logic [slb_model::MAX_QUEUES-1:0] bus);
-    if ($isunknown(bus)) return 'x;
-    return $countones(bus);
   endfunction
 
   function void check(string kind, string where, int want, logic [31:0] got);
@@ -109,14 +118,37 @@ class slb_scoreboard #(
     check(kind, where, int'(want), {31'd0, got});
   endfunction
 
+  // one check per vector, naming the first queues that differ
+  function void check_queues(string kind, string what, bit want[], logic [slb_model::MAX_QUEUES-1:0] got);
+    string differ = "";
+    int count = 0;
+    checks++;
+    checks_by_kind[kind]++;
+    foreach (want[q]) begin
+      if (got[q] === logic'(want[q])) continue;
+      if (count < 4) differ = {differ, $sformatf(" %0d.%0d=%b", q / num_prios, q % num_prios, got[q])};
+      count++;
+    end
+    if (count == 0) return;
+    errors++;
+    if (errors_by_kind.exists(kind)) errors_by_kind[kind]++;
+    else errors_by_kind[kind] = 1;
+    if (errors <= max_printed) begin
+      $display("slb_scoreboard: clock %0d %s %s: %0d queues differ, seen%s%s", clock, kind, what,
+               count, differ, (count > 4) ? " ..." : "");
+    end
+    if (errors == max_printed)
+      $display("slb_scoreboard: later mismatches are counted, not printed");
+  endfunction
+
   function void compare();
     bit access = seen.psel && seen.penable;
 
     check_bit("ready", "", expected.ready, vif.ready);
     check_bit("irq", "", expected.irq, vif.irq);
-    check_bit("rx_tready", "", 0, vif.rx_tready);
-    check("egr", "eligible bits set", 0, ones(slb_model::MAX_QUEUES'(vif.egr_eligible)));
-    check("egr", "flush bits set", 0, ones(slb_model::MAX_QUEUES'(vif.egr_flush)));
+    check_bit("rx_tready", "", expected.rx_tready, vif.rx_tready);
+    check_queues("egr", "eligible", expected.egr_eligible, slb_model::MAX_QUEUES'(vif.egr_eligible));
+    check_queues("egr", "flush", expected.egr_flush, slb_model::MAX_QUEUES'(vif.egr_flush));
 
     for (int k = 0; k < 3; k++) begin
       string lane = $sformatf("lane %0d", k);
@@ -193,6 +225,7 @@ class slb_scoreboard #(
       xoff_pending.delete();
       model.xoff_starts.delete();
     end else track_xoff();
+    ->stepped;
   endfunction
 
   // for the tests
