@@ -11,9 +11,13 @@ dv/env/slb_apb_master.sv
 dv/env/slb_mac_model.sv
 dv/env/slb_reset_driver.sv
 dv/env/slb_monitors.sv
+dv/env/slb_rx_frame.sv
+dv/env/slb_rx_driver.sv
 dv/model/slb_side_events.sv
+dv/model/slb_egress_model.sv
 dv/model/slb_model.sv
 dv/model/slb_scoreboard.sv
+dv/env/slb_credit_driver.sv
 dv/env/slb_env.sv
 dv/env/slb_pfc_capture.sv
 dv/env/slb_traffic.sv
@@ -42,6 +46,13 @@ dv/tests/slb_pfc_backpressure_random_test.sv
 dv/tests/slb_ecn_ramp_test.sv
 dv/tests/slb_ecn_random_test.sv
 dv/tests/slb_incast_8to1_lossless_test.sv
+dv/tests/slb_egr_base_test.sv
+dv/tests/slb_pfc_rx_storm_test.sv
+dv/tests/slb_pfc_rx_directed_test.sv
+dv/tests/slb_egr_watchdog_test.sv
+dv/tests/slb_egr_credit_test.sv
+dv/tests/slb_egr_mode_change_test.sv
+dv/tests/slb_egr_reset_test.sv
 dv/tests/slb_test_select.sv
 dv/checkers/slb_cnt_checker.sv
 dv/checkers/slb_pfctx_checker.sv

@@ -11,6 +11,9 @@ class slb_env;
   slb_reset_driver rst;
   slb_adm_monitor adm_mon;
   slb_rel_monitor rel_mon;
+  slb_rx_driver rx;
+  slb_rx_monitor rx_mon;
+  slb_credit_driver crd;
   slb_scoreboard sb;
 
   // index of the current clock, counted from the first posedge
@@ -31,6 +34,9 @@ class slb_env;
     adm_mon = new(vif, num_ports, num_prios);
     rel_mon = new(vif, num_ports, num_prios);
     sb = new(vif, num_ports, num_prios);
+    rx = new(vif, num_ports, rng.fork_child());
+    rx_mon = new(vif, num_ports);
+    crd = new(vif, num_ports, num_prios, rng.fork_child(), sb.model);
     mac.trace = $test$plusargs("TRACE_PFC");
     adm_mon.trace = $test$plusargs("TRACE_ADM");
     rel_mon.trace = $test$plusargs("TRACE_REL");
@@ -53,6 +59,8 @@ class slb_env;
       rel.drive(clock);
       apb.drive(clock);
       mac.drive(clock);
+      rx.drive(clock);
+      crd.drive(clock);
       rst.drive(clock);
       ->clock_started;
     end
@@ -70,6 +78,8 @@ class slb_env;
       rel_mon.sample(clock);
       apb.sample(clock);
       mac.sample(clock);
+      rx.sample(clock);
+      rx_mon.sample(clock);
       ->clock_sampled;
     end
   endtask

@@ -17,6 +17,27 @@ package slb_reg_pkg;
   localparam bit [15:0] REG_WM_CLEAR = 16'h0048;
   localparam bit [15:0] REG_PFC_STATE = 16'h0080;
 
+  // receive, credits and watchdog
+  localparam bit [15:0] REG_RX_MODE = 16'h0050;
+  localparam bit [15:0] REG_CRD_RSV_SIZE = 16'h0054;
+  localparam bit [15:0] REG_ELIG_RSV_THR = 16'h0058;
+  localparam bit [15:0] REG_ELIG_SHR_THR = 16'h005C;
+  localparam bit [15:0] REG_WD_CFG = 16'h0060;
+  localparam bit [15:0] REG_WD_TICK = 16'h0064;
+  localparam bit [15:0] REG_WD_LIMIT = 16'h0068;
+  localparam bit [15:0] REG_WD_RESTORE = 16'h006C;
+  localparam bit [15:0] REG_CRD_SHR_SIZE = 16'h00C0;
+  localparam bit [15:0] REG_PAUSE_STATE = 16'h0100;
+  localparam bit [15:0] REG_CRD_SHR_USED = 16'h0140;
+  localparam bit [15:0] REG_CRD_USED = 16'h0200;
+
+  // statistics of the receive side
+  localparam bit [15:0] STAT_PFC_RX = 16'hA440;
+  localparam bit [15:0] STAT_PAUSE_RX = 16'hA480;
+  localparam bit [15:0] STAT_RX_REJECT = 16'hA4C0;
+  localparam bit [15:0] STAT_WD_STORM = 16'hA500;
+  localparam bit [15:0] STAT_REJECT_REASON = 16'hA560;
+
   // per-pg threshold offsets
   localparam bit [15:0] PG_MIN_LIMIT = 16'h00;
   localparam bit [15:0] PG_HDRM_LIMIT = 16'h04;
@@ -54,6 +75,14 @@ package slb_reg_pkg;
   localparam int WM_ALL = 7;
   localparam int INT_LOSSLESS_DROP = 0;
   localparam int INT_REL_UFLOW = 1;
+  localparam int INT_CRD_ERR = 2;
+  localparam int INT_WD_STORM = 3;
+  localparam int INT_RX_REJECT = 4;
+  localparam int RX_MODE_OFF = 0;
+  localparam int RX_MODE_PAUSE = 1;
+  localparam int RX_MODE_PFC = 2;
+  localparam int WD_ENABLE = 1;
+  localparam int WD_DROP = 2;
 
   // reset values
   localparam int RST_MIN_LIMIT = 32;
@@ -76,6 +105,15 @@ package slb_reg_pkg;
   localparam int REASON_BUF_FULL = 3;
   localparam int REASON_LOSSY = 4;
   localparam int REASON_LOSSLESS = 5;
+  localparam int REJECT_BAD = 1;
+  localparam int REJECT_LENGTH = 2;
+  localparam int REJECT_DA = 3;
+  localparam int REJECT_ETHERTYPE = 4;
+  localparam int REJECT_OPCODE = 5;
+  localparam int REJECT_MODE = 6;
+  localparam int RST_CRD_RSV_SIZE = 256;
+  localparam int RST_CRD_SHR_SIZE = 1024;
+  localparam int RST_ELIG_THR = 189;
 
   function automatic bit [15:0] shadow_addr(int port, int prio, bit [15:0] offset);
     return SHADOW_BASE + 16'(port * 'h200) + 16'(prio * 'h20) + offset;
@@ -103,6 +141,14 @@ package slb_reg_pkg;
 
   function automatic bit [15:0] pfc_state_addr(int port);
     return REG_PFC_STATE + 16'(port * 4);
+  endfunction
+
+  function automatic bit [15:0] port_reg_addr(bit [15:0] base, int port);
+    return base + 16'(port * 4);
+  endfunction
+
+  function automatic bit [15:0] crd_used_addr(int queue);
+    return REG_CRD_USED + 16'(queue * 4);
   endfunction
 
   function automatic bit [31:0] pg_cfg_value(int alpha, int pool, bit lossless);

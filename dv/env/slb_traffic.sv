@@ -13,6 +13,14 @@ class slb_traffic;
   // releases start once this many cells are held
   int hold_cells = 4000;
 
+  // releases follow the scheduler's contract: transmitted only while the queue is eligible,
+  // discarded while it is flushed
+  bit obey_egress;
+  bit scheduler_running;
+  int candidates = 12;
+  longint flushed_releases;
+  longint blocked_picks;
+
   // ingress and egress ports drawn from, all when empty
   int in_ports[$];
   int eg_ports[$];
@@ -86,10 +94,59 @@ class slb_traffic;
         env.adm.put(clock, k, make_adm());
         adm_sent++;
       end
-      if (releases && held.size() > 0 && held_cells > hold_cells && rng.chance(rel_percent)) begin
+      if (releases && !obey_egress && held.size() > 0 && held_cells > hold_cells &&
+          rng.chance(rel_percent)) begin
         env.rel.put(clock, k, take_release());
         rel_sent++;
       end
+    end
+  endfunction
+
+  // The vector of the next clock is known once the model has stepped this one, so the
+  // releases of the next clock are chosen right after the scoreboard's step.
+  task start_scheduler();
+    obey_egress = 1;
+    if (scheduler_running) return;
+    scheduler_running = 1;
+    fork
+      scheduler();
+    join_none
+  endtask
+
+  task scheduler();
+    forever begin
+      @(env.sb.stepped);
+      if (obey_egress) schedule_releases(env.clock + 1);
+    end
+  endtask
+
+  function void schedule_releases(longint clock);
+    slb_egress_model egress = env.sb.model.egress;
+    int lane = 0;
+    collect();
+    for (int tries = 0; tries < candidates && lane < 3 && held.size() > 0; tries++) begin
+      int index = rng.range(0, held.size() - 1);
+      slb_adm_item item = held[index];
+      int q = item.eg_port * env.num_prios + item.tc;
+      slb_rel_item rel;
+      bit discard;
+      if (held_cells <= hold_cells || !rng.chance(rel_percent)) break;
+      if (egress.flush[q]) discard = 1;
+      else if (rng.chance(discard_percent)) discard = 1;
+      else if (egress.eligible[q]) discard = 0;
+      else begin
+        blocked_picks++;
+        continue;
+      end
+      rel = slb_rel_item::of_admission(item);
+      held.delete(index);
+      held_cells -= item.cells;
+      rel.ect = rng.chance(ect_percent);
+      rel.discard = discard;
+      if (egress.flush[q]) flushed_releases++;
+      env.rel.put(clock, lane, rel);
+      rel_sent++;
+      lane++;
     end
   endfunction
 
@@ -103,15 +160,18 @@ class slb_traffic;
   // releases every held packet, three a clock, after the last admission has been answered
   task drain();
     int saved = hold_cells;
+    int saved_percent = rel_percent;
     hold_cells = 0;
+    if (obey_egress) rel_percent = 100;
     repeat (6) @(env.clock_started);
     collect();
     while (held.size() > 0) begin
-      put(env.clock + 1, 0, 1);
+      if (!obey_egress) put(env.clock + 1, 0, 1);
       @(env.clock_started);
       collect();
     end
     hold_cells = saved;
+    rel_percent = saved_percent;
   endtask
 
   // a reset left nothing to release from admissions before first_clock
