@@ -45,8 +45,8 @@ class slb_apb_errors_test extends slb_base_test;
   endtask
 
   task unmapped();
-    bit [15:0] holes[] = '{16'h0004, 16'h003C, 16'h004C, 16'h0050, 16'h007C, 16'h00C0, 16'h00FC,
-                           16'h0100, 16'h0FFC, 16'h1014, 16'h1018, 16'h101C, 16'h1180, 16'h11FC,
+    bit [15:0] holes[] = '{16'h0004, 16'h003C, 16'h004C, 16'h0070, 16'h007C, 16'h0180, 16'h01FC,
+                           16'h0400, 16'h0FFC, 16'h1014, 16'h1018, 16'h101C, 16'h1180, 16'h11FC,
                            16'h1FF4, 16'h2014, 16'h2FFC, 16'h3014, 16'h3190, 16'h4E1C, 16'h5000,
                            16'h7FFC, 16'h8018, 16'h801C, 16'h8FF8, 16'h9430, 16'h94FC, 16'h9800,
                            16'hA000, 16'hFFFC};
@@ -58,7 +58,7 @@ class slb_apb_errors_test extends slb_base_test;
 
   // writes to read-only registers change nothing
   task read_only_writes();
-    bit [15:0] regs[] = '{REG_ID, 16'h0083, 16'h00BC, 16'h3000, 16'h3010, 16'h30E8, 16'h3100, 16'h317C, 16'h8000,
+    bit [15:0] regs[] = '{REG_ID, 16'h0083, 16'h00BC, 16'h0100, 16'h017C, 16'h0200, 16'h03FC, 16'h3000, 16'h3010, 16'h30E8, 16'h3100, 16'h317C, 16'h8000,
                           16'h8004, 16'h8014, 16'h8FF0, 16'h9000, 16'h9004, 16'h9400, 16'h9424,
                           16'h9428, 16'h942C};
     foreach (regs[i]) begin

@@ -360,6 +360,19 @@ class slb_base_test;
     reg_read(pg_cnt_addr(pg, CNT_PG_POOL), data);
   endtask
 
+  // receive and watchdog statistics and the interrupt status, compared by the scoreboard
+  task read_rx_stats();
+    slb_apb_item item;
+    for (int p = 0; p < num_ports; p++) begin
+      apb_access(0, port_reg_addr(STAT_PFC_RX, p), 0, 4'h0, item);
+      apb_access(0, port_reg_addr(STAT_PAUSE_RX, p), 0, 4'h0, item);
+      apb_access(0, port_reg_addr(STAT_RX_REJECT, p), 0, 4'h0, item);
+      apb_access(0, port_reg_addr(STAT_WD_STORM, p), 0, 4'h0, item);
+    end
+    for (int r = 1; r <= 6; r++) apb_access(0, port_reg_addr(STAT_REJECT_REASON, r), 0, 4'h0, item);
+    apb_access(0, REG_INT_STATUS, 0, 4'h0, item);
+  endtask
+
   // verdict
 
   function void fail(string reason);

@@ -23,6 +23,42 @@ class slb_random_regression_test extends slb_base_test;
     end
   endtask
 
+  // the receive, credit and watchdog side
+  task random_egress();
+    bit [31:0] modes = 0;
+    for (int p = 0; p < 16; p++) modes[2*p+:2] = rng.chance(85) ? 2'(RX_MODE_PFC) : 2'(rng.range(0, 3));
+    reg_write(REG_RX_MODE, modes);
+    reg_write(REG_WD_TICK, 32'(rng.range(0, 24)));
+    reg_write(REG_WD_LIMIT, 32'(rng.range(1, 60)));
+    reg_write(REG_WD_RESTORE, 32'(rng.range(0, 120)));
+    reg_write(REG_WD_CFG, 32'(rng.chance(50) ? WD_ENABLE : WD_ENABLE | WD_DROP));
+    if (rng.chance(30)) begin
+      reg_write(REG_ELIG_RSV_THR, 32'(rng.range(189, 300)));
+      reg_write(REG_ELIG_SHR_THR, 32'(rng.range(189, 600)));
+    end
+  endtask
+
+  function slb_rx_frame random_frame();
+    int times[8];
+    slb_rx_frame frame;
+    foreach (times[i]) times[i] = rng.chance(20) ? 0 : rng.range(1, rng.chance(90) ? 300 : 2000);
+    if (rng.chance(10)) frame = slb_rx_frame::pause(rng.range(0, num_ports - 1), times[0]);
+    else frame = slb_rx_frame::pfc(rng.range(0, num_ports - 1), 8'(rng.next()), times);
+    if (rng.chance(5)) frame.spoil(rng.range(REJECT_BAD, REJECT_OPCODE), rng);
+    if (rng.chance(20)) frame.keep_mode = rng.range(1, 2);
+    frame.gap_before = rng.chance(50) ? 0 : rng.range(1, 200);
+    return frame;
+  endfunction
+
+  // mac control frames from the link partners, back to back or spaced
+  task frames();
+    while (!stop) begin
+      if (env.rx.pending.size() < 2) env.rx.put(random_frame());
+      wait_clocks(1);
+    end
+    env.rx.drop_all();
+  endtask
+
   task random_globals();
     int left = 24000;
     for (int k = 0; k < 4; k++) begin
@@ -65,7 +101,19 @@ class slb_random_regression_test extends slb_base_test;
         4: reg_read(pool_addr(rng.range(0, 3)), data);
         5: reg_read(pg_cnt_addr(rng.range(0, num_ports * num_prios - 1), 16'(4 * rng.range(0, 5))), data);
         6: reg_read(queue_addr(rng.range(0, num_ports * num_prios - 1), rng.chance(50)), data);
-        7: reg_read(pfc_state_addr(rng.range(0, num_ports - 1)), data);
+        7: begin
+          case (rng.range(0, 4))
+            0: reg_read(pfc_state_addr(rng.range(0, num_ports - 1)), data);
+            1: reg_read(port_reg_addr(REG_PAUSE_STATE, rng.range(0, num_ports - 1)), data);
+            2: reg_read(port_reg_addr(REG_CRD_SHR_USED, rng.range(0, num_ports - 1)), data);
+            3: reg_read(crd_used_addr(rng.range(0, num_ports * num_prios - 1)), data);
+            default: begin
+              bit [31:0] modes = 0;
+              for (int p = 0; p < 16; p++) modes[2*p+:2] = rng.chance(80) ? 2'(RX_MODE_PFC) : 2'(rng.range(0, 3));
+              reg_write(REG_RX_MODE, modes);
+            end
+          endcase
+        end
         8: reg_read(REG_INT_STATUS, data);
         default: wait_clocks(rng.range(1, 20));
       endcase
@@ -107,16 +155,24 @@ class slb_random_regression_test extends slb_base_test;
     for (int port = 0; port < num_ports; port++) random_port_set(port);
     commit_all();
     random_globals();
+    random_egress();
     env.apb.max_idle = 2;
+    traffic.start_scheduler();
+    env.crd.speedup = rng.range(16, 64);
+    env.crd.max_delay = rng.range(0, 40);
+    env.crd.start();
     fork
       begin
         for (int i = 0; i < epochs; i++) epoch(i);
         stop = 1;
       end
       firmware();
+      frames();
     join
     set_port_enable(32'h0000_FFFF);
+    traffic.drain();
     release_all();
+    reg_write(REG_WD_CFG, 0);
   endtask
 
   virtual task end_checks();
@@ -124,6 +180,12 @@ class slb_random_regression_test extends slb_base_test;
     check(env.rel_mon.requests > 1000, "too few releases");
     read_pool_counters();
     for (int pg = 0; pg < num_ports * num_prios; pg += 7) read_pg_counters(pg / num_prios, pg % num_prios);
+    read_rx_stats();
     check_empty();
+    check(sb.model.egress.frames_acted > 50, "too few receive frames acted");
+    check(sb.model.egress.consumptions > 0 && env.crd.lanes_used > 0, "no credit consumed and returned");
+    $display("%s: %0d frames acted, %0d storms, %0d credit errors, %0d discard releases of flushed queues",
+             name, sb.model.egress.frames_acted, sb.model.egress.storms, sb.model.egress.credit_errors,
+             traffic.flushed_releases);
   endtask
 endclass

@@ -93,6 +93,30 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_incast_8to1_lossless_test t = new(name, env, seed);
       test = t;
     end
+    "pfc_rx_storm": begin
+      slb_pfc_rx_storm_test t = new(name, env, seed);
+      test = t;
+    end
+    "pfc_rx_directed": begin
+      slb_pfc_rx_directed_test t = new(name, env, seed);
+      test = t;
+    end
+    "egr_watchdog": begin
+      slb_egr_watchdog_test t = new(name, env, seed);
+      test = t;
+    end
+    "egr_credit": begin
+      slb_egr_credit_test t = new(name, env, seed);
+      test = t;
+    end
+    "egr_mode_change": begin
+      slb_egr_mode_change_test t = new(name, env, seed);
+      test = t;
+    end
+    "egr_reset": begin
+      slb_egr_reset_test t = new(name, env, seed);
+      test = t;
+    end
     default: test = null;
   endcase
   return test;
