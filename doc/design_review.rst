@@ -27,7 +27,8 @@ specification.
      - high
      - The timer keeps a signed remaining count and expires below zero, or
        at zero with the phase at or above the phase at load.
-     - not built yet (receive timers)
+     - ``pfc_rx_storm`` at 50G, 100G and 400G with both phases and random
+       ones, ``pfc_rx_directed``
    * - DR-2
      - An XON frame is taken, a PG of the same port enters headroom one
        clock later, and a 200-clock gap would hold its XOFF until headroom
@@ -42,14 +43,14 @@ specification.
        reserved credit.
      - high
      - Each priority counts its own borrow, and a return repays that first.
-     - not built yet (egress credits)
+     - ``egr_credit``
    * - DR-4
      - An eligibility threshold of one largest packet let three 63-cell
        releases in one clock overrun a reserved credit of 63.
      - high
      - Eligibility uses the credit after every sampled release, and the
        threshold covers three 63-cell packets.
-     - not built yet (egress credits)
+     - ``egr_credit``
    * - DR-5
      - A commit moved a PG holding 200 shared cells to another pool, its
        drains left the new pool, and the old pool stayed 200 high.
@@ -64,7 +65,7 @@ specification.
      - A disabled egress port flushes its non-empty queues, releases are
        processed on every port, and a disabled port raises no PFC request.
      - releases and requests: ``rel_drain_underflow``, ``pfc_port_reenable``;
-       flush: not built yet
+       flush: ``egr_mode_change``
    * - DR-7
      - At alpha 1/128 with F 20,000, S 10 and n 63 the exact test admits, but
        a 12-bit saturated room refused it.
@@ -86,7 +87,8 @@ specification.
      - medium
      - The reset values are exact fractions rounded up at 24 fraction bits.
      - quantum tick checked every clock by the scoreboard through the
-       refresh timing; pause timers not built yet
+       refresh timing; ``pfc_rx_storm``, a full 65,535-quanta pause at each
+       speed
    * - DR-10
      - 12-bit statistics wrap in under 3 microseconds at three events a
        clock.
@@ -128,7 +130,7 @@ specification.
        saw 63 shared credits and together borrowed 189.
      - high
      - A reserved threshold per priority and a shared threshold per port.
-     - not built yet (egress credits)
+     - ``egr_credit``
    * - DR-16
      - A port disabled and enabled again came back with a PG already in XOFF
        and sent no XOFF until the next refresh, up to 336 us at 50G.

@@ -37,12 +37,34 @@ The environment (``dv/env``) contains these parts:
        and count what was seen
    * - ``slb_traffic``
      - random admissions at a set rate, and releases of the packets that
-       were admitted
+       were admitted; in scheduler mode a packet leaves as a transmitted
+       release only in a clock where its queue is eligible, and as a
+       discard release while its queue is flushed
+   * - ``slb_rx_driver``, ``slb_rx_frame``
+     - MAC Control frames on the receive stream, one beat a clock while
+       ``rx_tready`` is high, with optional gaps, packed or scattered
+       ``rx_tkeep``, an extra beat, the port and the bad-frame flag in
+       ``rx_tuser``; builders for PFC and PAUSE frames and for a frame that
+       fails exactly one check; a frame cut by a reset is dropped
+   * - ``slb_rx_monitor``
+     - rebuilds every frame the block took from the stream, as the
+       specification reads it
+   * - ``slb_credit_driver``
+     - one TX FIFO per queue, filled by the transmitted releases the
+       block took and drained at the port speed (``speedup`` multiplies
+       it), returning the cells on the three credit-return lanes after a
+       random delay; a disabled port's FIFO is discarded
    * - ``slb_rand``
      - a seeded generator, so that both simulators draw the same stimulus
 
 A single process changes the inputs right after each rising edge, and the
 monitors and the scoreboard sample at the falling edge.
+The scheduler mode and the credit driver read the model rather than the
+design: the vector of the next clock is the model's once the scoreboard has
+stepped the current clock (event ``sb.stepped``), and the credit driver
+fills its FIFOs from the consumptions the model took.
+The scoreboard still compares the design's vector with the model's in every
+clock, so a design that differs fails there.
 Clock *c* of the specification is the *c*-th rising edge since time zero in
 both.
 Expected values come only from the reference model in ``dv/model``, which the
@@ -99,6 +121,9 @@ ahead of that file.
    * - ``release_all()``, ``check_empty()``
      - release every cell the monitors saw admitted, and fail when the
        model still holds cells
+   * - ``read_rx_stats()``
+     - reads PFC_RX, PAUSE_RX, RX_REJECT and WD_STORM of every port,
+       REJECT_REASON 1 to 6 and INT_STATUS, compared by the scoreboard
    * - ``fail(reason)``, ``check(condition, reason)``
      - record a failure, reported once at the end
    * - ``env.mac``, ``env.apb``, ``env.adm_mon``, ``env.rel_mon``, ``sb``
@@ -179,7 +204,9 @@ with assertions on.
      - random traffic on all or a few PGs, threshold sets drawn with
        ``randomize()``, commits, port enables and pool sizes under traffic,
        MAC backpressure and stalls, random pause time and gap, occasional
-       resets (``+EPOCHS=n`` lengthens it)
+       resets (``+EPOCHS=n`` lengthens it); received PFC, PAUSE and rejected
+       frames, credit returns, releases under the scheduler's contract, the
+       watchdog enabled in either mode and random receive modes
      - all of the above, PFC transmit through the scoreboard
    * - ``pfc_xoff_latency``
      - 16 trials each of the three XOFF triggers (a charge to PG headroom,
@@ -280,6 +307,65 @@ with assertions on.
        and no mark under the reset values or on non-ECT, discarded or
        bad-length releases
      - ECN marking, Per-port shadow banks, Clock and reset
+   * - ``pfc_rx_storm``
+     - 200 back-to-back frames of ``dv/tests/cases/pfc_rx_storm_frames.hex``
+       (PFC frames with mixed class-enable vectors and times and a few PAUSE
+       frames, built by Scapy with ``dv/scripts/gen_pfc_rx_frames.py``) in
+       each of 2 x 400G, 8 x 100G and 16 x 50G, moved onto the mode's ports
+       except one in five, with packed, scattered and extra-beat
+       ``rx_tkeep``; a full 65,535-quanta pause at each speed, a time of 1
+       at 400G loaded at phase 0.89 to 0.92, a time of 1 at 50G at phase
+       0.985 or above, and four loads at random phases per speed; every
+       pause end seen on the design's ``egr_eligible`` must lie within one
+       clock of f + 2 + T x 3072 / 625, 1250 or 5000 (computed by the test),
+       and a time of zero must free the queue at f + 3; the post-check
+       decodes every frame taken with Scapy and tshark and compares the
+       opcode, vector and times with the test's reading
+     - PFC receive, Quantum tick, DR-1, DR-9
+   * - ``pfc_rx_directed``
+     - a nonzero time on a disabled class, a time of zero acting two, one
+       and zero clocks before the timer's expiry and one after it, a new
+       time in the clock before the expiry and in the expiry clock (one
+       eligible clock, then paused), PAUSE and PFC frames in each receive
+       mode with PAUSE time zero, and every reject reason four times (the
+       bad flag on any beat, short, long and FCS-length frames, a flipped
+       destination bit, EtherType and opcode, receive mode off or the other
+       opcode's, a disabled port, PAUSE in PFC mode) on frames that would
+       pause every class, checked on the design's vector at f + 3
+     - PFC receive, Where requests meet
+   * - ``egr_watchdog``
+     - a lossless PG charged into headroom and global headroom while every
+       class of its egress port is paused for 65,535 quanta, the watchdog
+       at a short tick in recovery mode and then in drop mode, the
+       scheduler releasing only eligible or flushed queues; storms while
+       the PG holds headroom, eligible clocks during recovery, flush bits in
+       drop mode, no drop on the PG, every counter zero after the drain
+     - PFC watchdog, Egress credits and eligibility
+   * - ``egr_credit``
+     - one priority borrowing 50 shared cells while another returns its 10
+       reserved cells first, with CRD_USED and CRD_SHR_USED read against
+       the values the sequence gives; three 63-cell releases to one queue in
+       each clock in which it is eligible with its reserved credit exactly
+       at the threshold of 189, and one 63-cell release to each of three
+       priorities with 189 shared cells and no reserved credit, 12 rounds
+       each; random traffic under the scheduler's contract on every port
+       with random credits, thresholds and return delays and no credit
+       error, then thresholds below the contract and excess returns, where
+       errors must occur; every credit zero after the drain
+     - Egress credits and eligibility, DR-3, DR-4, DR-15
+   * - ``egr_mode_change``
+     - full-rate traffic under the scheduler's contract with returns at 32
+       times the port speed, changed from 16 x 50G to 8 x 100G and then to
+       2 x 400G in mid-traffic; flush bits on the ports turned off, their
+       queues drained by discard releases, no credit error, every counter
+       and credit zero after the drain
+     - Egress credits and eligibility, PFC transmit, DR-6
+   * - ``egr_reset``
+     - five resets under traffic, credit returns and a receive stream that is
+       never empty, so that each reset cuts a frame and a frame's first
+       beat is taken in the first clock with ``ready`` high, together with a
+       credit return on a random lane; the watchdog in drop mode
+     - Clock and reset, PFC receive, Egress credits and eligibility
 
 Planned tests
 -------------
@@ -300,21 +386,11 @@ yet built", and each becomes a test when its unit lands.
      - egress eligibility, flush and watchdog with priority and traffic
        class set apart on every release
      - DR-13
-   * - three priorities with no reserved credit left and 63 shared credits
-       on the port, each issued a 63-cell packet in one clock
-     - egress credits with the shared threshold at the port's issue limit,
-       no overrun and no error
-     - DR-15
    * - a port disabled by a mode change with 300 cells in its TX FIFO, the
        MAC discarding them, then enabled again
      - egress credits held at zero while disabled, full credit after enable,
        late returns ignored
      - DR-17
-   * - pause timers at every speed and arrival phase, including a time of 1
-       at 400G loaded at phase 0.9, a phase of 0.99 at 50G and a full
-       65,535-quanta pause
-     - PFC receive storm with the eligibility vector checked every clock
-     - DR-1, DR-9
 
 Incast test
 -----------
@@ -399,6 +475,21 @@ It then decodes the same pcap with tshark (``macc.*`` fields) and compares
 again.
 It fails on any mismatch, on an empty list and when text2pcap, tshark or
 Scapy is missing.
+
+The tests of the receive side extend ``slb_egr_base_test``, which adds
+register writes for the receive modes, credits and watchdog, frames sent
+on an idle stream with the clock of their last beat, the check of the
+design's ``egr_eligible`` at a clock, and a tracker that measures every
+pause end on the design's vector against the ideal time.
+
+``pfc_rx_storm`` writes the frames that the monitor saw taken, in the same
+hex dump format, with its own reading of each (clock, port, opcode, vector
+and times) in ``path.expected``.
+``dv/scripts/pfc_rx_check.py`` decodes the dump with Scapy and tshark and
+fails unless both read every frame as the test did.
+The frames come from ``dv/tests/cases/pfc_rx_storm_frames.hex``, which
+``dv/scripts/gen_pfc_rx_frames.py`` generates with Scapy (seed 9, 600
+frames); the file says so in its first line.
 
 A test with a script ``dv/post_checks/<name>.sh`` gets ``+PFC_CAPTURE``
 from ``dv/run_tests.sh``, and the script runs on the capture after the
@@ -542,8 +633,27 @@ A short history of the last six clocks gives the responses at *t* + 4 and
        counters, urgent and due requests, the class-enable vector and times,
        and the frame taken
    * - quantum tick
-     - one 24-bit phase accumulator per port, adding from the first clock
-       with ``ready`` high, the yield held at 3
+     - one 24-bit phase accumulator for every port, adding the quanta per
+       clock of the port mode (QPC_50G in mode 3) from the first clock with
+       ``ready`` high, the yield held at 3
+   * - PFC receive
+     - the frame's bytes, length, port and bad flag as the stream gives them,
+       the six checks in order at the last beat with the receive mode and
+       port enable of that clock, the frame acting one clock later, and one
+       pause timer per queue with its run flag, signed count and load phase
+       (``dv/model/slb_egress_model.sv``)
+   * - egress credits and eligibility
+     - reserved use, borrow and shared use with returns applied one clock
+       after they are presented, the credit error of the next clock, the
+       eligible and flush vectors of the next clock, and the log of
+       consumptions the credit driver reads
+   * - PFC watchdog
+     - the tick counter, the watch and recovery counts, storms and their
+       events of the next clock
+   * - side events
+     - each clock fills ``side_events`` (``slb_side_events``) with the frame
+       that acts, the credit error and the storms of the clock, for the
+       statistics and interrupts
    * - ECN marking
      - the depth in the release view, the ramp from Kmin to Kmax with Pmax
        and Slope, and the three LFSRs advanced by 16 steps a clock
@@ -562,8 +672,8 @@ specification changes these lines of the model.
 
    * - case
      - model
-   * - quanta rate in port mode 3 (no port enabled)
-     - QPC_50G, set by ``mode3_qpc_index``
+   * - RX_MODE with fewer than 16 ports
+     - the reset value and writes keep only the bits of the configured ports
    * - WM_CLEAR written with byte 0 but without byte 1
      - index 0
    * - a counter pushed past 16 bits (a queue fed by admissions while
@@ -643,9 +753,6 @@ the request appears.
      - conservation in the committed state, and releases that would take a
        pool or the total below zero
 
-The model leaves out what the specification does not define yet: PFC
-receive, TX FIFO credits, eligibility and the watchdog, whose outputs are
-compared with the specified constant low.
-It reads unknown inputs as zero and has no rule for APB transfers that break
+The model reads unknown inputs as zero and has no rule for APB transfers that break
 the protocol.
 Statistics are not modeled.
