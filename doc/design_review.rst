@@ -116,7 +116,7 @@ specification.
      - high
      - Every egress function is indexed by egress port and traffic class,
        and the traffic class is the egress priority.
-     - not built yet (receive and egress)
+     - ``egr_watchdog``
    * - DR-14
      - Moving a minimum from one PG to another by a commit while the first
        still holds its cells let up to 34,768 cells be charged to a

@@ -339,8 +339,11 @@ with assertions on.
        at a short tick in recovery mode and then in drop mode, the
        scheduler releasing only eligible or flushed queues; storms while
        the PG holds headroom, eligible clocks during recovery, flush bits in
-       drop mode, no drop on the PG, every counter zero after the drain
-     - PFC watchdog, Egress credits and eligibility
+       drop mode, no drop on the PG, every counter zero after the drain;
+       before that, priority 3 packets in traffic classes 3 and 5 of a port
+       whose partner pauses priority 3, where class 3 holds and storms and
+       class 5 stays eligible
+     - PFC watchdog, Egress credits and eligibility, DR-13
    * - ``egr_credit``
      - one priority borrowing 50 shared cells while another returns its 10
        reserved cells first, with CRD_USED and CRD_SHR_USED read against
@@ -380,12 +383,6 @@ yet built", and each becomes a test when its unit lands.
    * - case
      - planned test
      - review
-   * - priority-3 packets queued in traffic class 5 of a port whose partner
-       pauses priority 3: the queue of class 3 must hold, the watchdog must
-       watch it, and class 5 must stay eligible
-     - egress eligibility, flush and watchdog with priority and traffic
-       class set apart on every release
-     - DR-13
    * - a port disabled by a mode change with 300 cells in its TX FIFO, the
        MAC discarding them, then enabled again
      - egress credits held at zero while disabled, full credit after enable,

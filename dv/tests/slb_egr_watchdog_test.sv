@@ -70,6 +70,30 @@ class slb_egr_watchdog_test extends slb_egr_base_test;
     read_egress_state();
   endtask
 
+  // priority 3 packets queued in traffic classes 3 and 5 of a port whose partner pauses
+  // priority 3: class 3 holds and is watched, class 5 stays eligible
+  task classes_apart();
+    localparam int PORT = 7;
+    int q3 = PORT * num_prios + 3;
+    int q5 = PORT * num_prios + 5;
+    longint last;
+    set_watchdog(1, 0, 2, 20, 40);
+    for (int i = 0; i < 4; i++) adm_send(adm_item(1, 3, PORT, 3, 10), adm_item(1, 3, PORT, 5, 10));
+    send_timed(pfc_one(PORT, 3, 65535), last);
+    expect_eligible(q3, last + 3, 0, "paused class 3");
+    expect_eligible(q5, last + 3, 1, "class 5 beside a paused class 3");
+    // the tick counter finishes the countdown of the reset WD_TICK before it takes the new one
+    wait_until(last + 600);
+    check(sb.model.egress.storms_of_queue[q3] > 0, "no storm on the paused class 3");
+    check(sb.model.egress.storms_of_queue[q5] == 0, "a storm on class 5, which is not paused");
+    for (int i = 0; i < 4; i++) rel_send(rel_item(1, 3, PORT, 5, 10));
+    send_timed(pfc_one(PORT, 3, 0), last);
+    expect_eligible(q3, last + 3, 1, "class 3 after a time of zero");
+    for (int i = 0; i < 4; i++) rel_send(rel_item(1, 3, PORT, 3, 10));
+    set_watchdog(0, 0, 480, 200, 200);
+    wait_clocks(10);
+  endtask
+
   virtual task body();
     int pg = IN_PORT * num_prios + PRIO;
     program_pg(IN_PORT, PRIO, 8, 400, 4000, 0, 7, 1, 1);
@@ -81,6 +105,8 @@ class slb_egr_watchdog_test extends slb_egr_base_test;
     traffic.max_cells = 8;
     traffic.hold_cells = 0;
     traffic.discard_percent = 0;
+    classes_apart();
+    traffic.forget();
     traffic.start_scheduler();
     env.crd.speedup = 16;
     env.crd.start();
