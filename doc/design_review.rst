@@ -145,7 +145,7 @@ specification.
      - medium
      - A disabled port holds its used credit at zero and ignores consumption
        and returns. Its TX FIFO must be empty before it is enabled.
-     - not built yet (egress credits)
+     - ``egr_credit``
    * - DR-18
      - An XON withheld because the level rose again was lost when a frame
        for another priority was taken, leaving the partner paused with an

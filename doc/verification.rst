@@ -347,7 +347,10 @@ with assertions on.
    * - ``egr_credit``
      - one priority borrowing 50 shared cells while another returns its 10
        reserved cells first, with CRD_USED and CRD_SHR_USED read against
-       the values the sequence gives; three 63-cell releases to one queue in
+       the values the sequence gives; a port turned off by 8 x 100G with
+       280 borrowed cells in its FIFO, its credit read as zero, two late
+       returns ignored with no error, and the port back in 16 x 50G with full
+       credit; three 63-cell releases to one queue in
        each clock in which it is eligible with its reserved credit exactly
        at the threshold of 189, and one 63-cell release to each of three
        priorities with 189 shared cells and no reserved credit, 12 rounds
@@ -355,7 +358,7 @@ with assertions on.
        with random credits, thresholds and return delays and no credit
        error, then thresholds below the contract and excess returns, where
        errors must occur; every credit zero after the drain
-     - Egress credits and eligibility, DR-3, DR-4, DR-15
+     - Egress credits and eligibility, DR-3, DR-4, DR-15, DR-17
    * - ``egr_mode_change``
      - full-rate traffic under the scheduler's contract with returns at 32
        times the port speed, changed from 16 x 50G to 8 x 100G and then to
@@ -369,25 +372,6 @@ with assertions on.
        beat is taken in the first clock with ``ready`` high, together with a
        credit return on a random lane; the watchdog in drop mode
      - Clock and reset, PFC receive, Egress credits and eligibility
-
-Planned tests
--------------
-
-These cases belong to units that are not built yet.
-Their rules are in the interface specification under "Rules for parts not
-yet built", and each becomes a test when its unit lands.
-
-.. list-table::
-   :header-rows: 1
-
-   * - case
-     - planned test
-     - review
-   * - a port disabled by a mode change with 300 cells in its TX FIFO, the
-       MAC discarding them, then enabled again
-     - egress credits held at zero while disabled, full credit after enable,
-       late returns ignored
-     - DR-17
 
 Incast test
 -----------

@@ -88,6 +88,16 @@ class slb_egr_base_test extends slb_base_test;
     for (int q = 0; q < num_ports * num_prios; q++) reg_read(crd_used_addr(q), data);
   endtask
 
+  // waits until the credit driver has returned every cell the block took; the releases of
+  // the last clocks reach its fifos a few clocks after they are scheduled
+  task wait_credits_home(int limit = 200000);
+    int waited = 0;
+    wait_clocks(8);
+    while (env.crd.outstanding() > 0 && waited++ < limit) wait_clocks(1);
+    check(env.crd.outstanding() == 0, $sformatf("%0d cells not returned after %0d clocks", env.crd.outstanding(), limit));
+    wait_clocks(10);
+  endtask
+
   // frames
 
   function slb_rx_frame pfc_frame(int port, bit [7:0] cev, int times[8]);

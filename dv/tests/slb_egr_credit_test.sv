@@ -63,6 +63,38 @@ class slb_egr_credit_test extends slb_egr_base_test;
     check(sb.model.egress.credit_errors == 0, "a false credit error in the borrow sequence");
   endtask
 
+  // a port turned off by the port mode with cells in its fifo holds its credit at zero and
+  // ignores late returns, and comes back with full credit
+  task disabled_with_fifo();
+    localparam int PORT = 5;
+    longint errors_before = sb.model.egress.credit_errors;
+    fill(PORT, 0, 300);
+    rel_send(rel_item(PORT, 0, PORT, 0, 60), rel_item(PORT, 0, PORT, 0, 60), rel_item(PORT, 0, PORT, 0, 60));
+    rel_send(rel_item(PORT, 0, PORT, 0, 60), rel_item(PORT, 0, PORT, 0, 60));
+    wait_clocks(3);
+    expect_credit(PORT, 0, 20, 280);
+    expect_shared(PORT, 280);
+    set_speed_mode(MODE_8X100G);
+    wait_clocks(2);
+    expect_eligible(PORT * num_prios, now() + 1, 0, "port turned off by the mode");
+    expect_credit(PORT, 0, 0, 0);
+    expect_shared(PORT, 0);
+    env.crd.force_return(now() + 1, 0, PORT, 0, 100);
+    env.crd.force_return(now() + 2, 1, PORT, 0, 200);
+    wait_clocks(4);
+    expect_credit(PORT, 0, 0, 0);
+    set_speed_mode(MODE_16X50G);
+    expect_eligible(PORT * num_prios, now() + 3, 1, "port back in the mode");
+    rel_send(rel_item(1, 1, PORT, 0, 63));
+    wait_clocks(3);
+    expect_credit(PORT, 0, 20, 43);
+    env.crd.force_return(now() + 1, 2, PORT, 0, 63);
+    wait_clocks(4);
+    expect_credit(PORT, 0, 0, 0);
+    expect_shared(PORT, 0);
+    check(sb.model.egress.credit_errors == errors_before, "a credit error around the port mode change");
+  endtask
+
   // three 63-cell releases whenever the queue is eligible with its credit exactly at the threshold
   task at_threshold(bit shared, int rounds);
     localparam int PORT = 6;
@@ -92,8 +124,7 @@ class slb_egr_credit_test extends slb_egr_base_test;
       end
     end
     check(done == rounds, $sformatf("only %0d of %0d rounds at the threshold", done, rounds));
-    while (env.crd.outstanding() > 0 && waited++ < 40000) wait_clocks(1);
-    wait_clocks(40);
+    wait_credits_home();
     if (shared) shared_rounds += done;
     else rounds_at_threshold += done;
     check(sb.model.egress.credit_errors == 0, "a credit error at the threshold");
@@ -116,8 +147,7 @@ class slb_egr_credit_test extends slb_egr_base_test;
     traffic.run(clocks);
     traffic.adm_percent = 0;
     traffic.drain();
-    while (env.crd.outstanding() > 0) wait_clocks(1);
-    wait_clocks(80);
+    wait_credits_home();
     env.crd.overreturn_percent = 0;
     read_egress_state();
   endtask
@@ -125,6 +155,8 @@ class slb_egr_credit_test extends slb_egr_base_test;
   virtual task body();
     longint errors_before;
     own_borrow();
+    adm_send(adm_item(1, 1, 5, 0, 63));
+    disabled_with_fifo();
     env.crd.speedup = 16;
     env.crd.start();
     at_threshold(0, 12);

@@ -45,8 +45,7 @@ class slb_egr_mode_change_test extends slb_egr_base_test;
     phase(2, MODE_2X400G, 1500);
     traffic.adm_percent = 0;
     traffic.drain();
-    while (env.crd.outstanding() > 0) wait_clocks(1);
-    wait_clocks(60);
+    wait_credits_home();
   endtask
 
   virtual task end_checks();

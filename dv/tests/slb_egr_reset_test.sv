@@ -62,8 +62,7 @@ class slb_egr_reset_test extends slb_egr_base_test;
     env.rx.drop_all();
     traffic.adm_percent = 0;
     traffic.drain();
-    while (env.crd.outstanding() > 0) wait_clocks(1);
-    wait_clocks(60);
+    wait_credits_home();
   endtask
 
   virtual task end_checks();
