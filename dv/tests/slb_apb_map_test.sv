@@ -85,10 +85,10 @@ class slb_apb_map_test extends slb_stat_base_test;
 
     // statistics: reason 0, reasons past the last, and the space after the map
     hole(STAT_DROP_REASON);
-    hole(stat_addr(STAT_DROP_REASON, 6));
-    hole(stat_addr(STAT_DROP_REASON, 7));
+    hole(entry_addr(STAT_DROP_REASON, 6));
+    hole(entry_addr(STAT_DROP_REASON, 7));
     hole(STAT_REJECT_REASON);
-    hole(stat_addr(STAT_REJECT_REASON, 7));
+    hole(entry_addr(STAT_REJECT_REASON, 7));
     hole_range('hA580, 'hFFFC);
   endtask
 
