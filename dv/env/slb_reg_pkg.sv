@@ -92,8 +92,6 @@ package slb_reg_pkg;
   localparam int INT_CRD_ERR = 2;
   localparam int INT_WD_STORM = 3;
   localparam int INT_RX_REJECT = 4;
-  endfunction
-
   localparam int RX_MODE_OFF = 0;
   localparam int RX_MODE_PAUSE = 1;
   localparam int RX_MODE_PFC = 2;
