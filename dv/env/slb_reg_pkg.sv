@@ -32,13 +32,6 @@ package slb_reg_pkg;
   localparam bit [15:0] REG_CRD_SHR_USED = 16'h0140;
   localparam bit [15:0] REG_CRD_USED = 16'h0200;
 
-  // statistics of the receive side
-  localparam bit [15:0] STAT_PFC_RX = 16'hA440;
-  localparam bit [15:0] STAT_PAUSE_RX = 16'hA480;
-  localparam bit [15:0] STAT_RX_REJECT = 16'hA4C0;
-  localparam bit [15:0] STAT_WD_STORM = 16'hA500;
-  localparam bit [15:0] STAT_REJECT_REASON = 16'hA560;
-
   // per-pg threshold offsets
   localparam bit [15:0] PG_MIN_LIMIT = 16'h00;
   localparam bit [15:0] PG_HDRM_LIMIT = 16'h04;
