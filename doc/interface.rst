@@ -43,6 +43,9 @@ lane, holds ``rx_tready`` low, drives every ``pfc_req_valid``,
 and holds ``pready`` low, so an APB transfer waits.
 A transfer in progress when ``rst_n`` is asserted is abandoned and changes
 nothing, and the master starts it again after ``ready`` rises.
+A master that holds ``psel`` and ``penable`` high through the reset starts a
+new transfer, whose first access clock is the first clock with ``ready``
+high.
 Reset clears every counter, watermark, statistic, credit, PG state, timer and
 pending request, drops a MAC Control frame partly received, and sets every
 register to its reset value.
