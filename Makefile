@@ -16,19 +16,28 @@ SYNTH_DIR = $(BUILD)/synth$(if $(filter-out $(TOP),$(UNIT)),/$(UNIT))
 
 include tools/tools.mk
 
-# builds that differ in a few modules share their compiled objects
+# compiler cache shared by the test build and the mutant copies
+# Paths are taken relative to the work tree, so a copy in another folder hits
+# the objects of the files that its change does not reach.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR := $(CURDIR)
 endif
 
-VL_COMMON := --binary --timing --assert --x-initial unique -Wno-fatal \
+# One object per generated file, so that a one-line change recompiles only
+# the few files it reaches. Run-once code is built without optimisation.
+# The fast and slow options must differ, because the precompiled header is
+# not reproducible and the cache would give both the same one.
+VL_COMMON := --binary --timing --assert --x-initial unique -Wno-fatal --output-groups 0 \
   --top-module $(TB_TOP) -f $(TB_LIST)
-vl_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_SLOW=$(1) -MAKEFLAGS OPT_GLOBAL=$(1)
-VL_FLAGS := $(VL_COMMON) -j $(JOBS) $(call vl_opt,-O2)
+VL_OPT ?= -O1
+VL_OPT_SLOW := -O0
+vl_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(1)
+VL_FLAGS := $(VL_COMMON) -j $(JOBS) $(call vl_opt,$(VL_OPT))
 
-# mutant builds outnumber their short test runs, so they compile without optimisation
-MUTANT_OPT ?= -O0
+# mutants share the objects of the test build
+MUTANT_OPT ?= $(VL_OPT)
 
 VL_DIR := $(BUILD)/verilator
 VL_BUILD = verilator $(VL_FLAGS) -Mdir $(VL_DIR)
@@ -40,7 +49,8 @@ VL_RUN = $(VL_DIR)/V$(TB_TOP) +verilator+rand+reset+2 +verilator+seed+$$((SEED +
 VL_LINT := verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_LIST)
 SLANG_LINT := slang --quiet -Werror --top $(TOP) -f $(RTL_LIST)
 
-.PHONY: all lint test elab synth mutants filelist versions clean
+.PHONY: all lint lint-verilator lint-verilator-small lint-slang lint-slang-small test elab synth \
+  mutants filelist versions clean
 
 all: lint test elab
 
@@ -54,16 +64,25 @@ filelist:
 	  test -f "$$f" || { echo "$$f is listed in $(RTL_LIST) but missing"; exit 1; }; \
 	done
 
-lint: filelist
+# the four lint runs are independent, so make -j runs them side by side
+lint: lint-verilator lint-verilator-small lint-slang lint-slang-small
+
+lint-verilator: filelist
 	$(VL_LINT)
+
+lint-verilator-small: filelist
 	$(VL_LINT) -GNUM_PORTS=$(SMALL_PORTS) -GNUM_PRIOS=$(SMALL_PRIOS)
+
+lint-slang: filelist
 	$(SLANG_LINT)
+
+lint-slang-small: filelist
 	$(SLANG_LINT) -G NUM_PORTS=$(SMALL_PORTS) -G NUM_PRIOS=$(SMALL_PRIOS)
 
 test: filelist
 	@mkdir -p $(BUILD)
 	@VL_BUILD='$(VL_BUILD)' VL_RUN='$(VL_RUN)' SIM2_NAME='$(SIM2_NAME)' SIM2_RUN='$(SIM2_RUN)' \
-	  JOBS=$(JOBS) dv/run_tests.sh $(if $(TEST),$(TEST) $(SEED))
+	  JOBS=$(JOBS) TEST_OUT=$(BUILD)/tests dv/run_tests.sh $(if $(TEST),$(TEST) $(SEED))
 
 elab: filelist
 	$(ELAB_RUN)
@@ -76,7 +95,8 @@ synth: filelist
 	@$(SYNTH_REPORT) > $(SYNTH_DIR)/report.txt; status=$$?; cat $(SYNTH_DIR)/report.txt; exit $$status
 
 mutants: filelist
-	@VL_FLAGS='$(VL_COMMON) $(call vl_opt,$(MUTANT_OPT))' JOBS=$(JOBS) dv/mutants/run.sh --listed
+	@VL_FLAGS='$(VL_COMMON) $(call vl_opt,$(MUTANT_OPT))' JOBS=$(JOBS) MUTANT_OUT=$(BUILD)/mutants \
+	  dv/mutants/run.sh $(if $(ID),$(ID),--listed)
 
 versions:
 	@verilator --version; slang --version; yosys -V; sby --version; $(TOOL_VERSIONS)

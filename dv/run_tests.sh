@@ -9,7 +9,7 @@ out=${TEST_OUT:-build/tests}
 jobs=${JOBS:-2}
 limit=${TEST_TIMEOUT:-1200}
 mkdir -p "$out"
-rm -f "$out"/*.result
+rm -f "$out"/*.result "$out"/*.seconds
 
 for var in VL_BUILD VL_RUN SIM2_NAME SIM2_RUN; do
   if [ -z "${!var:-}" ]; then
@@ -45,21 +45,30 @@ if [ ${#rows[@]} -eq 0 ]; then
 fi
 
 # one build of the testbench serves every test
-vl_built=1
-if ! eval "$VL_BUILD" > "$out/verilator_build.log" 2>&1; then
-  vl_built=0
-  echo "verilator build failed, see $out/verilator_build.log"
-  tail -n 20 "$out/verilator_build.log"
-fi
+# It runs in the background, so the second simulator starts at once, and the
+# Verilator runs wait for it.
+rm -f "$out/verilator_build.done"
+(
+  if eval "$VL_BUILD" > "$out/verilator_build.log" 2>&1; then
+    echo 1 > "$out/verilator_build.done"
+  else
+    echo 0 > "$out/verilator_build.done"
+  fi
+) &
+build_pid=$!
 
 run_one() {
   local sim=$1 name=$2 seed=$3
   local log="$out/${name}_${seed}.${sim}.log"
-  local status
-  if [ "$sim" = verilator ] && [ "$vl_built" -eq 0 ]; then
-    echo "build failed" > "$out/${name}_${seed}.${sim}.result"
-    return
+  local status start
+  if [ "$sim" = verilator ]; then
+    while [ ! -s "$out/verilator_build.done" ]; do sleep 1; done
+    if [ "$(cat "$out/verilator_build.done")" != 1 ]; then
+      echo "build failed" > "$out/${name}_${seed}.${sim}.result"
+      return
+    fi
   fi
+  start=$SECONDS
   local cmd=$VL_RUN
   [ "$sim" = verilator ] || cmd=$SIM2_RUN
   # a test with a post-check writes a pfc capture for it, and passes only if both pass
@@ -84,15 +93,28 @@ run_one() {
   else
     echo "ok" > "$out/${name}_${seed}.${sim}.result"
   fi
+  echo "$((SECONDS - start))" > "$out/${name}_${seed}.${sim}.seconds"
 }
 export -f run_one
-export out limit vl_built VL_RUN SIM2_RUN
+export out limit VL_RUN SIM2_RUN
 
+# second simulator first, while the build runs
 for row in "${rows[@]}"; do
   read -r name seed flag <<< "$row"
-  echo "verilator $name $seed"
   echo "$SIM2_NAME $name $seed"
 done | xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"'
+
+# then Verilator, longest first by the second simulator's times, so that no
+# long test starts last
+for row in "${rows[@]}"; do
+  read -r name seed flag <<< "$row"
+  echo "$(cat "$out/${name}_${seed}.$SIM2_NAME.seconds" 2>/dev/null || echo 0) verilator $name $seed"
+done | sort -s -k1,1 -rn | cut -d' ' -f2- | xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"'
+wait "$build_pid"
+if [ "$(cat "$out/verilator_build.done" 2>/dev/null)" != 1 ]; then
+  echo "verilator build failed, see $out/verilator_build.log"
+  tail -n 20 "$out/verilator_build.log"
+fi
 
 # summary in list order
 passed=0
