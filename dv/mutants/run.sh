@@ -4,14 +4,15 @@
 # VL_FLAGS holds the Verilator build options of the testbench (from the Makefile).
 set -u
 cd "$(dirname "$0")/../.." || exit 2
+root=$PWD
 
 table=dv/mutants/table.tsv
 units=dv/mutants/units.txt
-out=build/mutants
+out=${MUTANT_OUT:-build/mutants}
 tb_top=${TB_TOP:-slb_tb}
 limit=${MUTANT_TIMEOUT:-1200}
-jobs=$(( ${JOBS:-2} / 2 ))
-[ "$jobs" -ge 1 ] || jobs=1
+jobs=${JOBS:-2}
+build_jobs=${MUTANT_BUILD_JOBS:-2}
 
 if [ -z "${VL_FLAGS:-}" ]; then
   echo "mutants: VL_FLAGS is not set (run through make mutants)"
@@ -26,12 +27,44 @@ field() {
   awk -F'\t' -v id="$1" -v col="$2" '$1 == id { print $col; exit }' "$table"
 }
 
+. dv/mutants/locate.sh
+
+# copy of the work tree with its own rtl/, everything else linked
+make_copy() {
+  local dir=$1 entry
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  for entry in $(ls -A); do
+    case "$entry" in rtl|build|.git) ;; *) ln -s "$root/$entry" "$dir/$entry" ;; esac
+  done
+}
+
+build_copy() {
+  (cd "$1" && timeout "$limit" verilator $VL_FLAGS -j "$build_jobs" -Mdir obj) > "$1/build.log" 2>&1
+}
+
+# exit 0 only on a clean pass of the test
+run_test() {
+  local dir=$1 test=$2 seed=$3 log=$4 status
+  (cd "$dir" && timeout "$limit" "obj/V$tb_top" +verilator+rand+reset+2 +verilator+seed+$((seed + 1)) \
+    +TEST="$test" +SEED="$seed") > "$log" 2>&1
+  status=$?
+  [ $status -eq 124 ] && return 124
+  [ $status -eq 0 ] && ! grep -q "TEST FAILED" "$log" && grep -qE "TEST PASSED $test seed=$seed( |$)" "$log"
+}
+
+seed_of() {
+  local seed
+  seed=$(awk -v t="$1" '$1 == t { print $2; exit }' dv/tests.list 2>/dev/null)
+  echo "${seed:-1}"
+}
+
 run_one() {
   local id=$1
   local dir=$out/$id
-  local unit file line old new test note seed current status entry
-  unit=$(field "$id" 2); file=$(field "$id" 3); line=$(field "$id" 4)
-  old=$(field "$id" 5); new=$(field "$id" 6); test=$(field "$id" 7); note=$(field "$id" 8)
+  local file line old new test seed at status
+  file=$(field "$id" 3); line=$(field "$id" 4)
+  old=$(field "$id" 5); new=$(field "$id" 6); test=$(field "$id" 7)
   rm -rf "$dir"
   mkdir -p "$dir"
   result() { echo "$1" > "$dir/result"; }
@@ -42,39 +75,47 @@ run_one() {
   if [ -z "$test" ] || [ "$test" = "-" ]; then
     result "no catching test"; return
   fi
-  current=$(sed -n "${line}p" "$file" 2>/dev/null | tr '\t' ' ' | sed 's/^ *//; s/ *$//')
-  if [ "$current" != "$old" ]; then
-    result "stale"; return
+  if [ ! -f "$file" ]; then
+    result "line gone, $file is missing"; return
+  fi
+  at=$(locate "$file" "$line" "$old")
+  case "$at" in
+    "gone 0") result "line gone, the text is on no line of $file"; return ;;
+    gone*) result "line gone, the text is on ${at#gone } lines of $file"; return ;;
+  esac
+  echo "$at" > "$dir/line"
+  if [ "$(cat "$out/ref/$test.result" 2>/dev/null)" != pass ]; then
+    result "catching test fails on the unmutated copy"; return
   fi
 
-  # mutated copy of rtl/, everything else shared with the work tree
-  cp -r rtl "$dir/rtl"
-  OLD=$old NEW=$new awk -v n="$line" '
-    NR == n { match($0, /^[ ]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next }
-    { print }' "$file" > "$dir/$file"
-  for entry in $(ls -A); do
-    case "$entry" in rtl|build|.git) ;; *) ln -s "../../../$entry" "$dir/$entry" ;; esac
-  done
-
-  seed=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/tests.list 2>/dev/null)
-  seed=${seed:-1}
-  if ! (cd "$dir" && timeout "$limit" verilator $VL_FLAGS -j 2 -Mdir obj) > "$dir/build.log" 2>&1; then
+  make_copy "$dir"
+  apply_row "$file" "$at" "$new" "$dir/$file"
+  if ! build_copy "$dir"; then
     result "build error"; return
   fi
-  (cd "$dir" && timeout "$limit" "obj/V$tb_top" +verilator+rand+reset+2 +verilator+seed+$((seed + 1)) \
-    +TEST="$test" +SEED="$seed") > "$dir/test.log" 2>&1
+  seed=$(seed_of "$test")
+  run_test "$dir" "$test" "$seed" "$dir/test.log"
   status=$?
   if [ $status -eq 124 ]; then
     result "timeout, not a kill"
-  elif [ $status -ne 0 ] || grep -q "TEST FAILED" "$dir/test.log" \
-    || ! grep -qE "TEST PASSED $test seed=$seed( |$)" "$dir/test.log"; then
+  elif [ $status -ne 0 ]; then
     result "killed"
   else
     result "survived"
   fi
 }
-export -f run_one field
-export table out tb_top limit VL_FLAGS
+
+ref_test() {
+  local seed
+  seed=$(seed_of "$1")
+  if run_test "$out/ref" "$1" "$seed" "$out/ref/$1.log"; then
+    echo pass > "$out/ref/$1.result"
+  else
+    echo fail > "$out/ref/$1.result"
+  fi
+}
+export -f run_one field locate apply_row make_copy build_copy run_test seed_of ref_test
+export root table out tb_top limit build_jobs VL_FLAGS
 
 if [ "${1:-}" = "--listed" ]; then
   if [ ! -f "$units" ]; then
@@ -103,6 +144,20 @@ if [ ${#ids[@]} -eq 0 ]; then
   exit 2
 fi
 
+# unmutated copy first
+# Its objects fill the compiler cache before the mutant builds start, so each
+# of those recompiles only the files that its changed line reaches. Its test
+# runs show that every catching test passes without the fault.
+rm -rf "$out/ref"
+make_copy "$out/ref"
+if ! build_copy "$out/ref"; then
+  echo "mutants: the unmutated copy does not build, see $out/ref/build.log"
+  tail -n 20 "$out/ref/build.log"
+  exit 1
+fi
+for id in "${ids[@]}"; do field "$id" 7; done | grep -v '^-\?$' | sort -u \
+  | xargs -r -P "$jobs" -n 1 bash -c 'ref_test "$0"'
+
 waived_rows=$(awk -F'\t' '$1 !~ /^#/ && $8 ~ /^waived: *[^ ]/' "$table" | wc -l)
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 bash -c 'run_one "$0"'
 
@@ -110,7 +165,9 @@ killed=0; survived=0; waived=0; other=0
 for id in "${ids[@]}"; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo "no result")
   note=$(field "$id" 8)
-  where="$(field "$id" 3):$(field "$id" 4)"
+  line=$(field "$id" 4)
+  where="$(field "$id" 3):$line"
+  at=$(cat "$out/$id/line" 2>/dev/null || echo "$line")
   case "$result" in
     killed) killed=$((killed + 1)) ;;
     survived)
@@ -121,9 +178,11 @@ for id in "${ids[@]}"; do
       fi ;;
     *) other=$((other + 1)) ;;
   esac
+  [ "$at" = "$line" ] || result="$result (text moved from line $line to $at)"
   printf '%-6s %-8s %-28s %-24s %s\n' "$id" "$(field "$id" 2)" "$where" "$(field "$id" 7)" "$result"
 done
-echo "mutants: $killed killed, $survived survived, $waived waived, $other not decided (stale, build error, time-out or no test)"
+echo "mutants: $killed killed, $survived survived, $waived waived, $other not decided" \
+  "(line gone, build error, time-out, failing test or no test)"
 if [ "$waived_rows" -gt 2 ]; then
   echo "mutants: $waived_rows rows are waived, at most 2 may be"
   exit 1
