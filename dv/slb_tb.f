@@ -41,6 +41,7 @@ dv/tests/slb_pfc_backpressure_random_test.sv
 dv/tests/slb_ecn_ramp_test.sv
 dv/tests/slb_ecn_random_test.sv
 dv/tests/slb_incast_8to1_lossless_test.sv
+dv/tests/slb_incast_8to1_ghdrm_test.sv
 dv/tests/slb_test_select.sv
 dv/checkers/slb_cnt_checker.sv
 dv/checkers/slb_pfctx_checker.sv

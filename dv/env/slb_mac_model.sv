@@ -10,6 +10,16 @@ class slb_mac_model;
   // clocks left with ready forced low, per port
   int stall_left[];
 
+  // Longest data frame on the wire in clocks, per port, 0 for none. A request waits
+  // for the rest of the frame in progress, 1 to frame_clocks clocks, before ready.
+  int frame_clocks[];
+
+  // clocks of that wait still to come, -1 while no request waits
+  int frame_left[];
+  longint wait_start[];
+  int waits;
+  int longest_wait;
+
   // frames taken, per port and in clock order
   slb_pfc_frame frames[$];
   int frames_of_port[];
@@ -27,6 +37,10 @@ class slb_mac_model;
     this.rng = rng;
     backpressure = new[num_ports];
     stall_left = new[num_ports];
+    frame_clocks = new[num_ports];
+    frame_left = new[num_ports];
+    wait_start = new[num_ports];
+    foreach (frame_left[p]) frame_left[p] = -1;
     frames_of_port = new[num_ports];
   endfunction
 
@@ -43,11 +57,20 @@ class slb_mac_model;
     stall_left[port] = clocks;
   endfunction
 
+  function void set_frame_clocks_all(int clocks);
+    foreach (frame_clocks[p]) begin
+      frame_clocks[p] = clocks;
+      frame_left[p] = -1;
+    end
+  endfunction
+
   function void drive(longint clock);
     ready_now = '0;
     for (int p = 0; p < num_ports; p++) begin
+      bit on_wire = frame_clocks[p] > 0 && frame_left[p] != 0;
+      if (frame_left[p] > 0) frame_left[p]--;
       if (stall_left[p] > 0) stall_left[p]--;
-      else ready_now[p] = !rng.chance(backpressure[p]);
+      else if (!on_wire) ready_now[p] = !rng.chance(backpressure[p]);
     end
     vif.pfc_req_ready <= $bits(vif.pfc_req_ready)'(ready_now);
   endfunction
@@ -61,6 +84,7 @@ class slb_mac_model;
         $display("[%0d] pfc port %0d valid ready %b cev %b times%s", clock, p, vif.pfc_req_ready[p],
                  vif.pfc_req_cev[p*num_prios+:8], times);
       end
+      if (frame_clocks[p] > 0) frame_wait(p, clock);
       if (vif.pfc_req_valid[p] === 1'b1 && vif.pfc_req_ready[p] === 1'b1) begin
         frames_of_port[p]++;
         if (keep_frames) begin
@@ -74,6 +98,23 @@ class slb_mac_model;
           frames.push_back(frame);
         end
       end
+    end
+  endfunction
+
+  // the wait starts in the first clock of a request and ends with the frame taken
+  function void frame_wait(int p, longint clock);
+    bit valid = vif.pfc_req_valid[p] === 1'b1;
+    if (valid && vif.pfc_req_ready[p] === 1'b1) begin
+      int waited = int'(clock - wait_start[p]);
+      waits++;
+      if (waited > longest_wait) longest_wait = waited;
+      frame_left[p] = -1;
+    end else if (valid && frame_left[p] < 0) begin
+      int clocks = rng.chance(25) ? frame_clocks[p] : rng.range(1, frame_clocks[p]);
+      wait_start[p] = clock;
+      frame_left[p] = clocks - 1;
+    end else if (!valid && frame_left[p] == 0) begin
+      frame_left[p] = -1;
     end
   endfunction
 

@@ -13,6 +13,12 @@ class slb_incast_8to1_lossless_test extends slb_pfc_base_test;
   localparam int MIN_CELLS = 4;
   localparam int MAX_CELLS = 36;
 
+  // The MAC finishes the data frame on the wire before it sends a PFC frame. The largest is
+  // MAX_CELLS cells of 256 bytes (9216 bytes) with preamble and gap, 73,888 bits at 50G.
+  localparam int CELL_BYTES = 256;
+  localparam int WIRE_EXTRA_BYTES = 20;
+  localparam int MAC_WAIT_CLOCKS = ((MAX_CELLS * CELL_BYTES + WIRE_EXTRA_BYTES) * 8 * 480 + 49999) / 50000;
+
   // The partner stops 480 clocks (1 us) after the MAC takes the frame: the frame on the wire,
   // the partner's decode and reaction, and its data already on the wire toward the block.
   localparam int RESPONSE_CLOCKS = 480;
@@ -22,11 +28,13 @@ class slb_incast_8to1_lossless_test extends slb_pfc_base_test;
   localparam int MIN_GAP = 64;
 
   localparam int MIN_LIMIT = 8;
-  localparam int XOFF_THR = 48;
-  localparam int XON_THR = 32;
   localparam int POOL_CELLS = 1024;
-  localparam int ALPHA_CODE = 4;
-  localparam int GHDRM_CELLS = 64;
+
+  // thresholds of the active set
+  int xoff_thr = 48;
+  int xon_thr = 32;
+  int alpha_code = 4;
+  int ghdrm_cells = 64;
 
   // xoff-to-xon cycles and refresh frames that every sender must see
   localparam int CYCLES = 3;
@@ -34,9 +42,11 @@ class slb_incast_8to1_lossless_test extends slb_pfc_base_test;
   localparam int TRAFFIC_LIMIT = 150000;
 
   // Headroom sizing. After the admission that raises XOFF the sender goes on for the XOFF
-  // latency budget and the response time, and then finishes the packet it has started. That
-  // packet can be the largest, and the packet that raised XOFF by entering headroom can be too.
+  // latency budget, the MAC's wait for the wire and the response time, and then finishes the
+  // packet it has started. That packet can be the largest, and the packet that raised XOFF by
+  // entering headroom can be too.
   int in_flight_cells;
+  int hdrm_needed;
   int hdrm_limit;
 
   // senders, credit in 1 / RATE_DEN cells
@@ -60,17 +70,21 @@ class slb_incast_8to1_lossless_test extends slb_pfc_base_test;
   int xon_frames[SENDERS];
   int refresh_frames[SENDERS];
 
-  // drops per pg and reason, from the responses
+  // drops per pg and reason, and global headroom charges, from the responses
   int drops[SENDERS][8];
   int responses[SENDERS];
+  int ghdrm_charges;
+  int ghdrm_peak;
 
   slb_pfc_capture capture;
 
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 250000;
-    in_flight_cells = (RATE_NUM * (RESPONSE_CLOCKS + XOFF_BUDGET) + RATE_DEN - 1) / RATE_DEN + MAX_CELLS;
-    hdrm_limit = in_flight_cells + MAX_CELLS;
+    in_flight_cells = (RATE_NUM * (RESPONSE_CLOCKS + XOFF_BUDGET + MAC_WAIT_CLOCKS) + RATE_DEN - 1) /
+                      RATE_DEN + MAX_CELLS;
+    hdrm_needed = in_flight_cells + MAX_CELLS;
+    hdrm_limit = hdrm_needed;
     capture = new(env);
   endfunction
 
@@ -132,6 +146,7 @@ class slb_incast_8to1_lossless_test extends slb_pfc_base_test;
       adm_seen++;
       if (item.in_port >= SENDERS || item.prio != PRIO) continue;
       responses[item.in_port]++;
+      if (item.admit && item.bucket == BUCKET_GHDRM) ghdrm_charges++;
       if (item.admit) egress.push_back(item);
       else drops[item.in_port][item.reason]++;
     end
@@ -164,21 +179,24 @@ class slb_incast_8to1_lossless_test extends slb_pfc_base_test;
     set_port_mode(MODE_16X50G);
     set_port_enable(all_ports());
     set_pool_size(0, POOL_CELLS);
-    set_ghdrm_size(GHDRM_CELLS);
+    set_ghdrm_size(ghdrm_cells);
     reg_write(REG_PAUSE_TIME, PAUSE_QUANTA);
     reg_write(REG_MIN_GAP, MIN_GAP);
     for (int port = 0; port < SENDERS; port++)
-      program_pg(port, PRIO, MIN_LIMIT, hdrm_limit, XOFF_THR, XON_THR, ALPHA_CODE, 0, 1);
+      program_pg(port, PRIO, MIN_LIMIT, hdrm_limit, xoff_thr, xon_thr, alpha_code, 0, 1);
     commit_all();
     wait_clocks(2);
     env.mac.set_backpressure_all(0);
+    env.mac.set_frame_clocks_all(MAC_WAIT_CLOCKS);
     env.mac.keep_frames = 1;
 
     $display("%s: %0d senders at %0d/%0d cells a clock into port %0d tc %0d, response %0d clocks, pause %0d quanta (%0d clocks)",
              name, SENDERS, RATE_NUM, RATE_DEN, EG_PORT, PRIO, RESPONSE_CLOCKS, PAUSE_QUANTA,
              pause_clocks(PAUSE_QUANTA));
+    $display("%s: mac waits up to %0d clocks for a %0d-byte frame on the wire", name,
+             MAC_WAIT_CLOCKS, MAX_CELLS * CELL_BYTES);
     $display("%s: headroom per pg %0d cells (%0d in flight after the xoff, %0d of the packet that raised it), xoff %0d xon %0d, global headroom %0d",
-             name, hdrm_limit, in_flight_cells, MAX_CELLS, XOFF_THR, XON_THR, GHDRM_CELLS);
+             name, hdrm_limit, in_flight_cells, MAX_CELLS, xoff_thr, xon_thr, ghdrm_cells);
 
     if ($value$plusargs("PFC_CAPTURE=%s", path)) begin
       if (!capture.open(path)) fail($sformatf("cannot open the pfc capture %s", path));
@@ -234,10 +252,19 @@ class slb_incast_8to1_lossless_test extends slb_pfc_base_test;
                                                PRIO, dropped, sb.drops(pg)));
     end
     reg_read(CNT_GHDRM_USED_WM, data);
-    $display("%s: peak global headroom %0d of %0d cells", name, data[15:0], GHDRM_CELLS);
+    ghdrm_peak = data[15:0];
+    $display("%s: peak global headroom %0d of %0d cells", name, ghdrm_peak, ghdrm_cells);
     reg_read(queue_addr(pg_of(EG_PORT, PRIO), 1), data);
     $display("%s: peak depth of queue %0d.%0d %0d cells", name, EG_PORT, PRIO, data[15:0]);
   endtask
+
+  function void report_mac_wait();
+    $display("%s: %0d pfc frames waited for the wire, longest %0d clocks of %0d", name,
+             env.mac.waits, env.mac.longest_wait, MAC_WAIT_CLOCKS);
+    check(env.mac.waits > 0, "no pfc frame waited for the wire");
+    check(env.mac.longest_wait <= MAC_WAIT_CLOCKS,
+          $sformatf("a pfc frame waited %0d clocks", env.mac.longest_wait));
+  endfunction
 
   function void report_latency_log();
     int worst = sb.xoff_latency_max();
@@ -285,8 +312,19 @@ class slb_incast_8to1_lossless_test extends slb_pfc_base_test;
     check(nonzero == 0, $sformatf("%0d counters not zero after the drain", nonzero));
   endtask
 
+  // what this configuration is built to show, beyond no lossless drop
+  virtual function void check_claims();
+  endfunction
+
+  // runs beside the traffic
+  virtual task steer();
+  endtask
+
   virtual task body();
     configure();
+    fork
+      steer();
+    join_none
     traffic();
 
     // senders stop, what is queued leaves at full release rate
@@ -298,7 +336,9 @@ class slb_incast_8to1_lossless_test extends slb_pfc_base_test;
     capture.close();
 
     read_peaks();
+    report_mac_wait();
     report_latency_log();
+    check_claims();
     check_counters_zero();
     $display("%s: capture %0d frames, %0d expected", name, capture.frames_written,
              capture.expected_written);

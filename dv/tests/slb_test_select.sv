@@ -93,6 +93,10 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_incast_8to1_lossless_test t = new(name, env, seed);
       test = t;
     end
+    "incast_8to1_ghdrm": begin
+      slb_incast_8to1_ghdrm_test t = new(name, env, seed);
+      test = t;
+    end
     default: test = null;
   endcase
   return test;
