@@ -5,6 +5,7 @@ dv/slb_if.sv
 dv/env/slb_reg_pkg.sv
 dv/env/slb_rand.sv
 dv/env/slb_items.sv
+dv/env/slb_lane_driver.sv
 dv/env/slb_adm_driver.sv
 dv/env/slb_rel_driver.sv
 dv/env/slb_apb_master.sv

@@ -114,14 +114,6 @@ class slb_rel_item;
 endclass
 
 // three lanes of one clock
-class slb_adm_beat;
-  slb_adm_item lane[3];
-endclass
-
-class slb_rel_beat;
-  slb_rel_item lane[3];
-endclass
-
 class slb_apb_item;
   bit write;
   bit [15:0] addr;
