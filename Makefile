@@ -50,7 +50,7 @@ VL_LINT := verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(
 SLANG_LINT := slang --quiet -Werror --top $(TOP) -f $(RTL_LIST)
 
 .PHONY: all lint lint-verilator lint-verilator-small lint-slang lint-slang-small test elab synth \
-  mutants filelist versions clean
+  mutants mutant-equiv filelist versions clean
 
 all: lint test elab
 
@@ -97,6 +97,11 @@ synth: filelist
 mutants: filelist
 	@VL_FLAGS='$(VL_COMMON) $(call vl_opt,$(MUTANT_OPT))' JOBS=$(JOBS) MUTANT_OUT=$(BUILD)/mutants \
 	  dv/mutants/run.sh $(if $(ID),$(ID),--listed)
+
+# make mutant-equiv ID=m004 proves one mutant equivalent to the design
+mutant-equiv:
+	@test -n "$(ID)" || { echo "mutant-equiv needs ID=row"; exit 2; }
+	@EQUIV_JOBS=$(JOBS) formal/mutant_equiv.sh $(ID) $(BUILD)/equiv
 
 versions:
 	@verilator --version; slang --version; yosys -V; sby --version; $(TOOL_VERSIONS)

@@ -1,0 +1,258 @@
+module slb_wm_clear_equiv (
+  clk,
+  rst_n,
+  ready,
+  paddr,
+  psel,
+  penable,
+  pwrite,
+  pwdata,
+  pstrb,
+  pprot,
+  pfctx_pg_xoff,
+  pfctx_pg_owed,
+  adm_evt_lossless_drop,
+  rel_rsp_valid,
+  rel_rsp_uflow,
+  adm_cm_valid,
+  adm_cm_pg,
+  adm_cm_pool,
+  adm_cm_queue,
+  adm_cm_bucket,
+  adm_cm_cells,
+  rel_cm_valid,
+  rel_cm_pg,
+  rel_cm_pool,
+  rel_cm_queue,
+  rel_cm_min,
+  rel_cm_shared,
+  rel_cm_hdrm,
+  rel_cm_ghdrm,
+  rel_cm_qcells,
+  adm_pg_busy,
+  pready,
+  prdata,
+  pslverr,
+  cfg_port_mode,
+  cfg_port_en,
+  cfg_min_limit,
+  cfg_hdrm_limit,
+  cfg_xoff_thr,
+  cfg_xon_thr,
+  cfg_alpha,
+  cfg_pool,
+  cfg_lossless,
+  cfg_ecn_kmin,
+  cfg_ecn_kmax,
+  cfg_ecn_pmax,
+  cfg_ecn_slope,
+  cfg_pool_size,
+  cfg_ghdrm_size,
+  cfg_pause_time,
+  cfg_min_gap,
+  cfg_qpc_50g,
+  cfg_qpc_100g,
+  cfg_qpc_400g,
+  irq,
+  pg_min,
+  pg_shared,
+  pg_hdrm,
+  pg_ghdrm,
+  pg_level,
+  pg_pool,
+  q_depth,
+  pool_used,
+  ghdrm_used,
+  total,
+  wm_pg_hdrm,
+  wm_q_depth,
+  wm_pool_used,
+  wm_ghdrm_used,
+  wm_total
+);
+  parameter NUM_PORTS = 2;
+  parameter NUM_PRIOS = 2;
+  `include "slb_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire ready;
+  input wire [APB_ADDR_W-1:0] paddr;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [APB_DATA_W-1:0] pwdata;
+  input wire [APB_STRB_W-1:0] pstrb;
+  input wire [2:0] pprot;
+  input wire [NUM_PGS-1:0] pfctx_pg_xoff;
+  input wire [NUM_PGS-1:0] pfctx_pg_owed;
+  input wire [NUM_LANES-1:0] adm_evt_lossless_drop;
+  input wire [NUM_LANES-1:0] rel_rsp_valid;
+  input wire [NUM_LANES-1:0] rel_rsp_uflow;
+  input wire [NUM_LANES-1:0] adm_cm_valid;
+  input wire [NUM_LANES*PG_W-1:0] adm_cm_pg;
+  input wire [NUM_LANES*POOL_W-1:0] adm_cm_pool;
+  input wire [NUM_LANES*QUEUE_W-1:0] adm_cm_queue;
+  input wire [NUM_LANES*BUCKET_W-1:0] adm_cm_bucket;
+  input wire [NUM_LANES*CELL_W-1:0] adm_cm_cells;
+  input wire [NUM_LANES-1:0] rel_cm_valid;
+  input wire [NUM_LANES*PG_W-1:0] rel_cm_pg;
+  input wire [NUM_LANES*POOL_W-1:0] rel_cm_pool;
+  input wire [NUM_LANES*QUEUE_W-1:0] rel_cm_queue;
+  input wire [NUM_LANES*CELL_W-1:0] rel_cm_min;
+  input wire [NUM_LANES*CELL_W-1:0] rel_cm_shared;
+  input wire [NUM_LANES*CELL_W-1:0] rel_cm_hdrm;
+  input wire [NUM_LANES*CELL_W-1:0] rel_cm_ghdrm;
+  input wire [NUM_LANES*CELL_W-1:0] rel_cm_qcells;
+  input wire [NUM_PGS-1:0] adm_pg_busy;
+
+  output wire pready;
+  output wire [APB_DATA_W-1:0] prdata;
+  output wire pslverr;
+  output wire [MODE_W-1:0] cfg_port_mode;
+  output wire [NUM_PORTS-1:0] cfg_port_en;
+  output wire [NUM_PGS*CNT_W-1:0] cfg_min_limit;
+  output wire [NUM_PGS*CNT_W-1:0] cfg_hdrm_limit;
+  output wire [NUM_PGS*CNT_W-1:0] cfg_xoff_thr;
+  output wire [NUM_PGS*CNT_W-1:0] cfg_xon_thr;
+  output wire [NUM_PGS*ALPHA_W-1:0] cfg_alpha;
+  output wire [NUM_PGS*POOL_W-1:0] cfg_pool;
+  output wire [NUM_PGS-1:0] cfg_lossless;
+  output wire [NUM_QUEUES*CNT_W-1:0] cfg_ecn_kmin;
+  output wire [NUM_QUEUES*CNT_W-1:0] cfg_ecn_kmax;
+  output wire [NUM_QUEUES*ECN_PROB_W-1:0] cfg_ecn_pmax;
+  output wire [NUM_QUEUES*CNT_W-1:0] cfg_ecn_slope;
+  output wire [NUM_POOLS*CNT_W-1:0] cfg_pool_size;
+  output wire [CNT_W-1:0] cfg_ghdrm_size;
+  output wire [TIME_W-1:0] cfg_pause_time;
+  output wire [CNT_W-1:0] cfg_min_gap;
+  output wire [QPC_W-1:0] cfg_qpc_50g;
+  output wire [QPC_W-1:0] cfg_qpc_100g;
+  output wire [QPC_W-1:0] cfg_qpc_400g;
+  output wire irq;
+  output wire [NUM_PGS*CNT_W-1:0] pg_min;
+  output wire [NUM_PGS*CNT_W-1:0] pg_shared;
+  output wire [NUM_PGS*CNT_W-1:0] pg_hdrm;
+  output wire [NUM_PGS*CNT_W-1:0] pg_ghdrm;
+  output wire [NUM_PGS*CNT_W-1:0] pg_level;
+  output wire [NUM_PGS*POOL_W-1:0] pg_pool;
+  output wire [NUM_QUEUES*CNT_W-1:0] q_depth;
+  output wire [NUM_POOLS*CNT_W-1:0] pool_used;
+  output wire [CNT_W-1:0] ghdrm_used;
+  output wire [CNT_W-1:0] total;
+  output wire [NUM_PGS*CNT_W-1:0] wm_pg_hdrm;
+  output wire [NUM_QUEUES*CNT_W-1:0] wm_q_depth;
+  output wire [NUM_POOLS*CNT_W-1:0] wm_pool_used;
+  output wire [CNT_W-1:0] wm_ghdrm_used;
+  output wire [CNT_W-1:0] wm_total;
+
+  // watermark clear from the registers to the counter file
+  wire wm_clr_valid;
+  wire [WM_KIND_W-1:0] wm_clr_kind;
+  wire [PG_W-1:0] wm_clr_index;
+
+  slb_csr #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS)
+  ) u_csr (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ready(ready),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pprot(pprot),
+    .pready(pready),
+    .prdata(prdata),
+    .pslverr(pslverr),
+    .cfg_port_mode(cfg_port_mode),
+    .cfg_port_en(cfg_port_en),
+    .cfg_min_limit(cfg_min_limit),
+    .cfg_hdrm_limit(cfg_hdrm_limit),
+    .cfg_xoff_thr(cfg_xoff_thr),
+    .cfg_xon_thr(cfg_xon_thr),
+    .cfg_alpha(cfg_alpha),
+    .cfg_pool(cfg_pool),
+    .cfg_lossless(cfg_lossless),
+    .cfg_ecn_kmin(cfg_ecn_kmin),
+    .cfg_ecn_kmax(cfg_ecn_kmax),
+    .cfg_ecn_pmax(cfg_ecn_pmax),
+    .cfg_ecn_slope(cfg_ecn_slope),
+    .cfg_pool_size(cfg_pool_size),
+    .cfg_ghdrm_size(cfg_ghdrm_size),
+    .cfg_pause_time(cfg_pause_time),
+    .cfg_min_gap(cfg_min_gap),
+    .cfg_qpc_50g(cfg_qpc_50g),
+    .cfg_qpc_100g(cfg_qpc_100g),
+    .cfg_qpc_400g(cfg_qpc_400g),
+    .cnt_pg_min(pg_min),
+    .cnt_pg_shared(pg_shared),
+    .cnt_pg_hdrm(pg_hdrm),
+    .cnt_pg_ghdrm(pg_ghdrm),
+    .cnt_pg_pool(pg_pool),
+    .cnt_q_depth(q_depth),
+    .cnt_pool_used(pool_used),
+    .cnt_ghdrm_used(ghdrm_used),
+    .cnt_total(total),
+    .cnt_wm_pg_hdrm(wm_pg_hdrm),
+    .cnt_wm_q_depth(wm_q_depth),
+    .cnt_wm_pool_used(wm_pool_used),
+    .cnt_wm_ghdrm_used(wm_ghdrm_used),
+    .cnt_wm_total(wm_total),
+    .wm_clr_valid(wm_clr_valid),
+    .wm_clr_kind(wm_clr_kind),
+    .wm_clr_index(wm_clr_index),
+    .pfctx_pg_xoff(pfctx_pg_xoff),
+    .pfctx_pg_owed(pfctx_pg_owed),
+    .adm_evt_lossless_drop(adm_evt_lossless_drop),
+    .rel_rsp_valid(rel_rsp_valid),
+    .rel_rsp_uflow(rel_rsp_uflow),
+    .irq(irq)
+  );
+
+  slb_cnt #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS)
+  ) u_cnt (
+    .clk(clk),
+    .rst_n(rst_n),
+    .adm_cm_valid(adm_cm_valid),
+    .adm_cm_pg(adm_cm_pg),
+    .adm_cm_pool(adm_cm_pool),
+    .adm_cm_queue(adm_cm_queue),
+    .adm_cm_bucket(adm_cm_bucket),
+    .adm_cm_cells(adm_cm_cells),
+    .rel_cm_valid(rel_cm_valid),
+    .rel_cm_pg(rel_cm_pg),
+    .rel_cm_pool(rel_cm_pool),
+    .rel_cm_queue(rel_cm_queue),
+    .rel_cm_min(rel_cm_min),
+    .rel_cm_shared(rel_cm_shared),
+    .rel_cm_hdrm(rel_cm_hdrm),
+    .rel_cm_ghdrm(rel_cm_ghdrm),
+    .rel_cm_qcells(rel_cm_qcells),
+    .cfg_pool(cfg_pool),
+    .adm_pg_busy(adm_pg_busy),
+    .wm_clr_valid(wm_clr_valid),
+    .wm_clr_kind(wm_clr_kind),
+    .wm_clr_index(wm_clr_index),
+    .pg_min(pg_min),
+    .pg_shared(pg_shared),
+    .pg_hdrm(pg_hdrm),
+    .pg_ghdrm(pg_ghdrm),
+    .pg_level(pg_level),
+    .pg_pool(pg_pool),
+    .q_depth(q_depth),
+    .pool_used(pool_used),
+    .ghdrm_used(ghdrm_used),
+    .total(total),
+    .wm_pg_hdrm(wm_pg_hdrm),
+    .wm_q_depth(wm_q_depth),
+    .wm_pool_used(wm_pool_used),
+    .wm_ghdrm_used(wm_ghdrm_used),
+    .wm_total(wm_total)
+  );
+endmodule
