@@ -239,8 +239,16 @@ with assertions on.
        sender has seen three XOFF to XON cycles and three refresh frames;
        no lossless drop, every XOFF within 6 clocks, the headroom
        watermarks read over APB, every counter zero after the drain, and
-       the captured PFC frames decoded by Scapy and tshark
+       the captured PFC frames decoded by Scapy and tshark; the MAC models
+       hold ``pfc_req_ready`` low for up to one 9,216-byte frame
      - PFC transmit, Admission, Counters and watermarks
+   * - ``incast_8to1_ghdrm``
+     - the same incast with a commit in mid-burst that lowers XoffThreshold
+       below every PG's level and alpha to 1/16, and 16 cells of PG
+       headroom; the first XOFF of every PG raised by the level compare,
+       admissions charged to global headroom, no lossless drop, every XOFF
+       within 6 clocks
+     - PFC transmit, Admission, Per-port shadow banks
    * - ``adm_buffer_churn``
      - three admissions every clock against the buffer total (minimum limits
        above the buffer) and then against the dynamic threshold of a
@@ -316,6 +324,73 @@ yet built", and each becomes a test when its unit lands.
      - PFC receive storm with the eligibility vector checked every clock
      - DR-1, DR-9
 
+Regression runs
+---------------
+
+``make test`` builds the testbench once for Verilator and runs every line of
+the test list in both simulators, ``JOBS`` runs at a time.
+The second simulator compiles each test itself, so its runs start at once
+while the Verilator model builds, and the Verilator runs follow, the
+longest first by the other simulator's times.
+The Verilator model is compiled at -O1, with run-once code at -O0, one
+object per generated file and through ccache when it is installed.
+A change of one RTL line then recompiles only the few files it reaches.
+``make lint`` runs its four checks as separate targets, so ``make -j``
+runs them side by side.
+
+Planted faults
+--------------
+
+``dv/mutants/table.tsv`` holds the deliberate test bugs, one a row: file,
+line, old text, new text and the test that must catch it.
+``make mutants`` (``dv/mutants/run.sh``) first builds an unmutated copy of
+the design and runs each catching test on it.
+It then applies each row to its own copy of ``rtl/``, builds it with the
+same options as the regression, so that the compiler cache holds every
+unchanged object, and runs the row's test, ``JOBS`` rows at a time.
+
+A row is killed when its test fails, including by the cycle watchdog, and
+survives when the test passes.
+When the row's text is no longer on its line but is on exactly one line of
+the file, the row runs there and the report gives the new line.
+When the text is on no line or on several, the row is reported as line gone.
+A line gone, a build error, a wall-clock time-out, a catching test that
+fails on the unmutated copy and a survivor that is not waived each fail
+``make mutants``.
+The table is never edited by the runner, and at most two rows may be waived.
+
+A survivor that no test can catch is proved equivalent with eqy.
+``make mutant-equiv ID=row`` (``formal/mutant_equiv.sh``) applies the row to
+a copy of ``rtl/`` and compares it with the design, using the harness and
+matching rules in ``formal/equiv/row.eqy``.
+It passes only when eqy proves every partition, and a failed, undecided or
+timed-out proof fails the target.
+
+Row m004 (``rtl/slb_csr.v``, ``if (wr_wm_clear) begin`` to ``if (1'b1)
+begin``) lets the watermark-clear kind and index registers load on every
+clock instead of only with a clear.
+Its harness, ``formal/equiv/slb_wm_clear_equiv.v``, holds ``slb_csr`` and
+``slb_cnt`` at 2 ports and 2 priorities, wired as in ``slb_top``, with every
+other input free, and compares every output of both units except the clear
+bus between them, the APB read data among them.
+Nets are matched by name, except the clear strobe, kind and index and their
+decodes in the counter file, which stay inside their partitions so that
+each use of the kind and index is seen with the strobe that qualifies it.
+
+.. list-table:: Equivalence proofs
+   :header-rows: 1
+
+   * - row
+     - method
+     - depth
+     - result
+     - make target
+   * - m004
+     - eqy, SAT temporal induction on each of 6,404 partitions
+     - at most 5 steps, the partitions of the clear close at 1
+     - equivalent, all 6,404 partitions proved
+     - ``make mutant-equiv ID=m004``
+
 Incast test
 -----------
 
@@ -338,7 +413,14 @@ and reaction, and its own data already on the wire toward the block.
 A priority 3 time T stops the sender for T quanta of 3072 / 625 clocks
 (512 bit times at 50G), and a time of zero resumes it.
 A stopped sender starts no packet, but finishes the packet it has started.
-The MAC models take every request in the clock it is raised.
+
+Each MAC model holds ``pfc_req_ready`` low while it finishes the data frame
+already on the wire, as a MAC does before it sends a PFC frame.
+The largest data frame of the test is 36 cells of 256 bytes, a 9,216-byte
+frame, which with its preamble and inter-frame gap takes 73,888 bit times,
+or 710 clocks at 50G.
+From the first clock of a request the model waits 1 to 710 clocks, drawn at
+random with the full 710 drawn one time in four, and then takes the frame.
 
 .. list-table:: Incast settings
    :header-rows: 1
@@ -350,7 +432,7 @@ The MAC models take every request in the clock it is raised.
    * - alpha, service pool 0
      - 1/8, 1,024 cells
    * - HeadroomLimit
-     - 97 cells
+     - 133 cells
    * - GlobalHeadroomSize
      - 64 cells
    * - PauseTime, MinGap
@@ -358,21 +440,70 @@ The MAC models take every request in the clock it is raised.
 
 HeadroomLimit is sized from the response time.
 After the admission that raises XOFF, a sender goes on for the XOFF
-budget of 6 clocks and the 480 clocks of response, which is
-ceil(625 / 12288 x 486) = 25 cells, and then finishes the packet it has
-started, at most 36 cells.
+budget of 6 clocks, the MAC's wait of up to 710 clocks and the 480 clocks of
+response, which is ceil(625 / 12288 x 1196) = 61 cells, and then finishes
+the packet it has started, at most 36 cells.
 The packet that raised XOFF by entering headroom can also be 36 cells, so
-the limit is 25 + 36 + 36 = 97 cells.
-A refresh is sent every 300 quanta (1,475 clocks) and reaches the partner
-480 clocks later, well inside the 2,950 clocks of the pause.
+the limit is 61 + 36 + 36 = 133 cells.
+A refresh is requested 300 quanta (1,475 clocks) after a frame, can wait
+710 clocks for the wire and reaches the partner 480 clocks later, inside
+the 2,950 clocks of the pause.
 
 The test passes only when no packet of the eight PGs is dropped (counted
 from the responses), every entry of the scoreboard's XOFF latency log is
 at most 6 clocks, the scoreboard counted no error, and every counter reads
 zero after the drain.
+It also fails when no request waited for the wire or a wait was longer
+than 710 clocks.
 It prints, for each PG, the headroom watermark read from PG_HDRM_WM, the
 packets admitted and dropped and the frames taken, then the GHDRM_USED_WM
-watermark and the worst XOFF latency.
+watermark, the longest wait for the wire and the worst XOFF latency.
+
+Global headroom configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``incast_8to1_ghdrm`` runs the same senders, partners, MAC models and
+egress with other thresholds, so that the level compare raises XOFF and the
+global headroom pool takes part of the burst.
+An admission that takes a PG's level to XoffThreshold raises its own event
+in the clock it commits, so the level compare can be first only when a
+commit lowers XoffThreshold below a level the PG already holds.
+The test therefore starts under a set that no PG reaches, and commits a
+second set once the level of every PG is at least 24 cells.
+
+.. list-table:: Global headroom settings
+   :header-rows: 1
+
+   * - setting
+     - first set
+     - second set
+   * - XoffThreshold, XonThreshold
+     - 4,000 and 12 cells
+     - 24 and 12 cells
+   * - alpha
+     - 8
+     - 1/16
+   * - MinLimit, HeadroomLimit
+     - 8 and 16 cells
+     - 8 and 16 cells
+   * - GlobalHeadroomSize
+     - 936 cells
+     - 936 cells
+
+A PG needs 133 cells of headroom in the worst case, as above, and holds 16
+of them itself, so the global pool is sized 8 x (133 - 16) = 936 cells and
+no lossless drop can occur even when all eight PGs need it at once.
+At alpha 1/16 a PG's shared count stops at a sixteenth of the pool's free
+cells, so the cells in flight after the XOFF soon pass the PG's own 16
+cells of headroom and go to the global pool.
+
+Beyond the checks of ``incast_8to1_lossless``, the test fails unless the
+commit happened before any PG reached headroom, the first XOFF of each of
+the eight PGs in the scoreboard's latency log came from the level compare,
+at least one admission was charged to global headroom, and the
+GHDRM_USED_WM watermark read over APB is above zero.
+It prints the level of each PG at the commit and the clock, trigger and
+latency of its first XOFF.
 
 PFC frame capture
 ~~~~~~~~~~~~~~~~~
@@ -404,7 +535,7 @@ A test with a script ``dv/post_checks/<name>.sh`` gets ``+PFC_CAPTURE``
 from ``dv/run_tests.sh``, and the script runs on the capture after the
 simulation has passed.
 The test passes only when both pass.
-Captures and their pcaps are written to ``build/tests``.
+Captures and their pcaps are written to ``tests`` in the build folder.
 
 Bound checkers
 --------------
