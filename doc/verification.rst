@@ -247,7 +247,8 @@ with assertions on.
        below every PG's level and alpha to 1/16, and 16 cells of PG
        headroom; the first XOFF of every PG raised by the level compare,
        admissions charged to global headroom, no lossless drop, every XOFF
-       within 6 clocks
+       within 6 clocks, and the captured PFC frames decoded by Scapy and
+       tshark
      - PFC transmit, Admission, Per-port shadow banks
    * - ``adm_buffer_churn``
      - three admissions every clock against the buffer total (minimum limits
