@@ -388,7 +388,8 @@ each use of the kind and index is seen with the strobe that qualifies it.
      - make target
    * - m004
      - eqy, SAT temporal induction on each of 6,404 partitions
-     - at most 5 steps, the partitions of the clear close at 1
+     - at most 5 steps, the 14 partitions that hold the clear registers
+       close at 1 or 2
      - equivalent, all 6,404 partitions proved
      - ``make mutant-equiv ID=m004``
 
