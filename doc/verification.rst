@@ -349,6 +349,9 @@ the design and runs each catching test on it.
 It then applies each row to its own copy of ``rtl/``, builds it with the
 same options as the regression, so that the compiler cache holds every
 unchanged object, and runs the row's test, ``JOBS`` rows at a time.
+A row that changes which variables the Verilator model keeps changes the
+header that every generated file includes, and then every object of that
+copy is compiled again.
 
 A row is killed when its test fails, including by the cycle watchdog, and
 survives when the test passes.
