@@ -358,9 +358,11 @@ survives when the test passes.
 When the row's text is no longer on its line but is on exactly one line of
 the file, the row runs there and the report gives the new line.
 When the text is on no line or on several, the row is reported as line gone.
-A line gone, a build error, a wall-clock time-out, a catching test that
-fails on the unmutated copy and a survivor that is not waived each fail
-``make mutants``.
+A line gone, a build error, a wall-clock time-out of a build or a test, a
+catching test that fails on the unmutated copy and a survivor that is not
+waived each fail ``make mutants``.
+A build that times out is reported as such and never as a build error,
+because only a row that does not build may leave the table.
 The table is never edited by the runner, and at most two rows may be waived.
 
 A survivor that no test can catch is proved equivalent with eqy.

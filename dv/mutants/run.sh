@@ -11,6 +11,7 @@ units=dv/mutants/units.txt
 out=${MUTANT_OUT:-build/mutants}
 tb_top=${TB_TOP:-slb_tb}
 limit=${MUTANT_TIMEOUT:-1200}
+build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
 jobs=${JOBS:-2}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 
@@ -40,7 +41,7 @@ make_copy() {
 }
 
 build_copy() {
-  (cd "$1" && timeout "$limit" verilator $VL_FLAGS -j "$build_jobs" -Mdir obj) > "$1/build.log" 2>&1
+  (cd "$1" && timeout "$build_limit" verilator $VL_FLAGS -j "$build_jobs" -Mdir obj) > "$1/build.log" 2>&1
 }
 
 # exit 0 only on a clean pass of the test
@@ -90,7 +91,11 @@ run_one() {
 
   make_copy "$dir"
   apply_row "$file" "$at" "$new" "$dir/$file"
-  if ! build_copy "$dir"; then
+  build_copy "$dir"
+  status=$?
+  if [ $status -eq 124 ]; then
+    result "build timed out, not decided"; return
+  elif [ $status -ne 0 ]; then
     result "build error"; return
   fi
   seed=$(seed_of "$test")
@@ -115,7 +120,7 @@ ref_test() {
   fi
 }
 export -f run_one field locate apply_row make_copy build_copy run_test seed_of ref_test
-export root table out tb_top limit build_jobs VL_FLAGS
+export root table out tb_top limit build_limit build_jobs VL_FLAGS
 
 if [ "${1:-}" = "--listed" ]; then
   if [ ! -f "$units" ]; then
@@ -182,7 +187,7 @@ for id in "${ids[@]}"; do
   printf '%-6s %-8s %-28s %-24s %s\n' "$id" "$(field "$id" 2)" "$where" "$(field "$id" 7)" "$result"
 done
 echo "mutants: $killed killed, $survived survived, $waived waived, $other not decided" \
-  "(line gone, build error, time-out, failing test or no test)"
+  "(line gone, build error, build or test time-out, failing test or no test)"
 if [ "$waived_rows" -gt 2 ]; then
   echo "mutants: $waived_rows rows are waived, at most 2 may be"
   exit 1
