@@ -5,6 +5,7 @@ dv/slb_if.sv
 dv/env/slb_reg_pkg.sv
 dv/env/slb_rand.sv
 dv/env/slb_items.sv
+dv/env/slb_lane_driver.sv
 dv/env/slb_adm_driver.sv
 dv/env/slb_rel_driver.sv
 dv/env/slb_apb_master.sv
@@ -60,6 +61,7 @@ dv/tests/slb_egr_watchdog_test.sv
 dv/tests/slb_egr_credit_test.sv
 dv/tests/slb_egr_mode_change_test.sv
 dv/tests/slb_egr_reset_test.sv
+dv/tests/slb_incast_8to1_ghdrm_test.sv
 dv/tests/slb_test_select.sv
 dv/checkers/slb_cnt_checker.sv
 dv/checkers/slb_pfctx_checker.sv
