@@ -45,9 +45,15 @@ module slb_port_checker (
     psel && !penable ##1 psel && penable |-> !pready)
     else $error("transfer completed without its wait state");
 
-  a_second_access_ends: assert property (@(posedge clk) disable iff (!rst_n || !ready)
-    psel && penable && !pready ##1 psel && penable |-> pready)
+  // ready is sampled in the sequence rather than named in disable iff, whose operand takes
+  // current values, so an access held through a reset counts from the first clock with ready
+  a_second_access_ends: assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && !pready && ready ##1 psel && penable && ready |-> pready)
     else $error("transfer took more than one wait state");
+
+  a_held_access_waits: assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && !ready ##1 psel && penable && ready |-> !pready)
+    else $error("access held through a reset completed without its wait state");
 
   a_completion_known: assert property (@(posedge clk) disable iff (!rst_n)
     pready |-> !$isunknown(pslverr) && (pwrite || !$isunknown(prdata)))
