@@ -109,8 +109,25 @@ module slb_csr (
   localparam [APB_ADDR_W-1:0] ADDR_INT_STATUS = 16'h0040;
   localparam [APB_ADDR_W-1:0] ADDR_INT_ENABLE = 16'h0044;
   localparam [APB_ADDR_W-1:0] ADDR_WM_CLEAR = 16'h0048;
+  localparam [APB_ADDR_W-1:0] ADDR_STAT_CLEAR = 16'h004C;
+  localparam [APB_ADDR_W-1:0] ADDR_RX_MODE = 16'h0050;
+  localparam [APB_ADDR_W-1:0] ADDR_CRD_RSV_SIZE = 16'h0054;
+  localparam [APB_ADDR_W-1:0] ADDR_ELIG_RSV_THR = 16'h0058;
+  localparam [APB_ADDR_W-1:0] ADDR_ELIG_SHR_THR = 16'h005C;
+  localparam [APB_ADDR_W-1:0] ADDR_WD_CFG = 16'h0060;
+  localparam [APB_ADDR_W-1:0] ADDR_WD_TICK = 16'h0064;
+  localparam [APB_ADDR_W-1:0] ADDR_WD_LIMIT = 16'h0068;
+  localparam [APB_ADDR_W-1:0] ADDR_WD_RESTORE = 16'h006C;
   localparam [APB_ADDR_W-1:0] ADDR_PFC_STATE = 16'h0080;
   localparam PFC_STATE_BLOCK_LSB = 6;
+
+  // per-port and per-queue blocks
+  localparam PORT_BLOCK_LSB = 6;
+  localparam [APB_ADDR_W-1:0] ADDR_CRD_SHR_SIZE = 16'h00C0;
+  localparam [APB_ADDR_W-1:0] ADDR_PAUSE_STATE = 16'h0100;
+  localparam [APB_ADDR_W-1:0] ADDR_CRD_SHR_USED = 16'h0140;
+  localparam [APB_ADDR_W-1:0] ADDR_CRD_USED = 16'h0200;
+  localparam QUEUE_BLOCK_LSB = 9;
 
   // per-pg threshold banks
   localparam [APB_ADDR_W-1:0] ADDR_SHADOW = 16'h1000;
@@ -155,7 +172,11 @@ module slb_csr (
   localparam PFC_OWED_LSB = 8;
   localparam WM_INDEX_LSB = 8;
   localparam WM_INDEX_W = 8;
-  localparam WR_W = QPC_W;
+  localparam WD_EN_BIT = 0;
+  localparam WD_DROP_BIT = 1;
+  localparam PAUSE_RECOVER_LSB = 8;
+  localparam CRD_BORROW_LSB = 16;
+  localparam WR_W = APB_DATA_W;
 
   // reset values
   localparam [APB_DATA_W-1:0] ID_VALUE = 32'h534C_4201;
@@ -163,6 +184,12 @@ module slb_csr (
   localparam [TIME_W-1:0] RESET_PAUSE_TIME = 16'hFFFF;
   localparam [CNT_W-1:0] RESET_MIN_GAP = 16'd64;
   localparam [CNT_W-1:0] RESET_POOL0_SIZE = 16'd20480;
+  localparam [CRD_W-1:0] RESET_CRD_RSV_SIZE = CRD_RSV_RESET;
+  localparam [CRD_W-1:0] RESET_CRD_SHR_SIZE = CRD_SHR_RESET;
+  localparam [CRD_W-1:0] RESET_ELIG_THR = ELIG_THR_RESET;
+  localparam [WD_W-1:0] RESET_WD_TICK = WD_TICK_RESET;
+  localparam [WD_W-1:0] RESET_WD_LIMIT = WD_LIMIT_RESET;
+  localparam [WD_W-1:0] RESET_WD_RESTORE = WD_RESTORE_RESET;
 
   // ports present in each port mode
   localparam [15:0] MODE_MASK_16X50G = 16'hFFFF;
@@ -181,10 +208,7 @@ module slb_csr (
   input wire psel;
   input wire penable;
   input wire pwrite;
-  // write data above the widest field is dropped
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [APB_DATA_W-1:0] pwdata;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [APB_STRB_W-1:0] pstrb;
   // protection attributes carry no meaning for this block
   /* verilator lint_off UNUSEDSIGNAL */
@@ -282,18 +306,6 @@ module slb_csr (
   input wire [NUM_PORTS*CRD_W-1:0] egr_shr_used;
   input wire [NUM_QUEUES-1:0] egr_recover;
 
-  // receive, credit and watchdog settings are not writable yet
-  assign cfg_rx_mode = {NUM_PORTS{RX_MODE_PFC}};
-  assign cfg_crd_rsv_size = CRD_RSV_RESET[CRD_W-1:0];
-  assign cfg_crd_shr_size = {NUM_PORTS{CRD_SHR_RESET[CRD_W-1:0]}};
-  assign cfg_elig_rsv_thr = ELIG_THR_RESET[CRD_W-1:0];
-  assign cfg_elig_shr_thr = ELIG_THR_RESET[CRD_W-1:0];
-  assign cfg_wd_en = 1'b0;
-  assign cfg_wd_drop = 1'b0;
-  assign cfg_wd_tick = WD_TICK_RESET[WD_W-1:0];
-  assign cfg_wd_limit = WD_LIMIT_RESET[WD_W-1:0];
-  assign cfg_wd_restore = WD_RESTORE_RESET[WD_W-1:0];
-
   integer lane;
 
   // aligned block of the address map
@@ -332,6 +344,16 @@ module slb_csr (
   reg [QPC_W-1:0] reg_qpc_50g_q;
   reg [QPC_W-1:0] reg_qpc_100g_q;
   reg [QPC_W-1:0] reg_qpc_400g_q;
+  reg [NUM_PORTS*RX_MODE_W-1:0] reg_rx_mode_q;
+  reg [CRD_W-1:0] reg_crd_rsv_size_q;
+  reg [NUM_PORTS*CRD_W-1:0] reg_crd_shr_size_q;
+  reg [CRD_W-1:0] reg_elig_rsv_thr_q;
+  reg [CRD_W-1:0] reg_elig_shr_thr_q;
+  reg reg_wd_en_q;
+  reg reg_wd_drop_q;
+  reg [WD_W-1:0] reg_wd_tick_q;
+  reg [WD_W-1:0] reg_wd_limit_q;
+  reg [WD_W-1:0] reg_wd_restore_q;
   reg [INT_W-1:0] int_status_q;
   reg [INT_W-1:0] int_enable_q;
   reg wm_clr_valid_q;
@@ -360,6 +382,12 @@ module slb_csr (
   wire pfc_state_block = in_block(dec_addr, ADDR_PFC_STATE, PFC_STATE_BLOCK_LSB);
   wire dec_pfc_state = pfc_state_block && ({28'd0, pfc_state_slot} < NUM_PORTS);
 
+  wire [PORT_W-1:0] slot_port = dec_addr[2+:PORT_W];
+  wire [QUEUE_W-1:0] slot_queue = dec_addr[2+:QUEUE_W];
+  wire slot_port_valid = {28'd0, dec_addr[PORT_BLOCK_LSB-1:2]} < NUM_PORTS;
+  wire slot_queue_valid = {25'd0, dec_addr[QUEUE_BLOCK_LSB-1:2]} < NUM_QUEUES;
+  wire dec_crd_shr_size = in_block(dec_addr, ADDR_CRD_SHR_SIZE, PORT_BLOCK_LSB) && slot_port_valid;
+
   reg dec_global;
   reg dec_global_ro;
   reg [APB_DATA_W-1:0] rd_global;
@@ -369,10 +397,6 @@ module slb_csr (
     dec_global_ro = 1'b0;
     rd_global = {APB_DATA_W{1'b0}};
     case (dec_addr)
-      ADDR_ID: begin
-        dec_global_ro = 1'b1;
-        rd_global = ID_VALUE;
-      end
       ADDR_PORT_MODE: rd_global[MODE_W-1:0] = reg_port_mode_q;
       ADDR_PORT_ENABLE: rd_global[NUM_PORTS-1:0] = reg_port_enable_q;
       ADDR_GHDRM_SIZE: rd_global[CNT_W-1:0] = reg_ghdrm_size_q;
@@ -383,7 +407,18 @@ module slb_csr (
       ADDR_QPC_400G: rd_global[QPC_W-1:0] = reg_qpc_400g_q;
       ADDR_INT_STATUS: rd_global[INT_W-1:0] = int_status_q;
       ADDR_INT_ENABLE: rd_global[INT_W-1:0] = int_enable_q;
-      ADDR_COMMIT, ADDR_WM_CLEAR: rd_global = {APB_DATA_W{1'b0}};
+      ADDR_RX_MODE: rd_global[NUM_PORTS*RX_MODE_W-1:0] = reg_rx_mode_q;
+      ADDR_CRD_RSV_SIZE: rd_global[CRD_W-1:0] = reg_crd_rsv_size_q;
+      ADDR_ELIG_RSV_THR: rd_global[CRD_W-1:0] = reg_elig_rsv_thr_q;
+      ADDR_ELIG_SHR_THR: rd_global[CRD_W-1:0] = reg_elig_shr_thr_q;
+      ADDR_WD_CFG: begin
+        rd_global[WD_EN_BIT]   = reg_wd_en_q;
+        rd_global[WD_DROP_BIT] = reg_wd_drop_q;
+      end
+      ADDR_WD_TICK: rd_global[WD_W-1:0] = reg_wd_tick_q;
+      ADDR_WD_LIMIT: rd_global[WD_W-1:0] = reg_wd_limit_q;
+      ADDR_WD_RESTORE: rd_global[WD_W-1:0] = reg_wd_restore_q;
+      ADDR_COMMIT, ADDR_WM_CLEAR, ADDR_STAT_CLEAR: rd_global = {APB_DATA_W{1'b0}};
       default: begin
         if (dec_pool_size) begin
           rd_global[CNT_W-1:0] = reg_pool_size_q[pool_size_index*CNT_W+:CNT_W];
@@ -391,12 +426,45 @@ module slb_csr (
           dec_global_ro = 1'b1;
           rd_global[NUM_PRIOS-1:0] = pfctx_pg_xoff[pfc_state_port*NUM_PRIOS+:NUM_PRIOS];
           rd_global[PFC_OWED_LSB+:NUM_PRIOS] = pfctx_pg_owed[pfc_state_port*NUM_PRIOS+:NUM_PRIOS];
+        end else if (dec_crd_shr_size) begin
+          rd_global[CRD_W-1:0] = reg_crd_shr_size_q[slot_port*CRD_W+:CRD_W];
         end else begin
           dec_global = 1'b0;
         end
       end
     endcase
   end
+
+  // read-only identifier and status
+  wire dec_id = dec_addr == ADDR_ID;
+  wire dec_pause_state = in_block(dec_addr, ADDR_PAUSE_STATE, PORT_BLOCK_LSB) && slot_port_valid;
+  wire dec_crd_shr_used = in_block(dec_addr, ADDR_CRD_SHR_USED, PORT_BLOCK_LSB) && slot_port_valid;
+  wire dec_crd_used = in_block(dec_addr, ADDR_CRD_USED, QUEUE_BLOCK_LSB) && slot_queue_valid;
+  wire dec_status = dec_id | dec_pause_state | dec_crd_shr_used | dec_crd_used;
+
+  reg [APB_DATA_W-1:0] rd_status;
+
+  always @* begin
+    rd_status = {APB_DATA_W{1'b0}};
+    if (dec_id) begin
+      rd_status = ID_VALUE;
+    end
+    if (dec_pause_state) begin
+      rd_status[NUM_PRIOS-1:0] = pfcrx_paused[slot_port*NUM_PRIOS+:NUM_PRIOS];
+      rd_status[PAUSE_RECOVER_LSB+:NUM_PRIOS] = egr_recover[slot_port*NUM_PRIOS+:NUM_PRIOS];
+    end
+    if (dec_crd_shr_used) begin
+      rd_status[CRD_W-1:0] = egr_shr_used[slot_port*CRD_W+:CRD_W];
+    end
+    if (dec_crd_used) begin
+      rd_status[CRD_W-1:0] = egr_rsv_used[slot_queue*CRD_W+:CRD_W];
+      rd_status[CRD_BORROW_LSB+:CRD_W] = egr_borrow[slot_queue*CRD_W+:CRD_W];
+    end
+  end
+
+  // statistics
+  wire stat_hit;
+  wire [APB_DATA_W-1:0] rd_stat;
 
   // threshold banks, whose two bases agree in the offset bits, so one subtraction serves both
   wire dec_in_shadow = (dec_addr >= ADDR_SHADOW) && (dec_addr < ADDR_SHADOW + BANK_SPAN);
@@ -531,11 +599,15 @@ module slb_csr (
     | ({APB_DATA_W{dec_shadow | dec_active}} & rd_bank)
     | ({APB_DATA_W{dec_pg_cnt}} & rd_pg_cnt)
     | {{(APB_DATA_W - CNT_W) {1'b0}}, rd_counter}
-    | {{(APB_DATA_W - CNT_W) {1'b0}}, {CNT_W{dec_shadow_ecn | dec_active_ecn}} & rd_ecn};
+    | {{(APB_DATA_W - CNT_W) {1'b0}}, {CNT_W{dec_shadow_ecn | dec_active_ecn}} & rd_ecn}
+    | ({APB_DATA_W{dec_status}} & rd_status)
+    | rd_stat;
 
   wire dec_counter = dec_pg_cnt | dec_q_cnt | dec_pool_cnt | dec_pipe_cnt;
-  wire dec_hit = dec_global | dec_shadow | dec_active | dec_shadow_ecn | dec_active_ecn | dec_counter;
-  wire dec_read_only = (dec_global & dec_global_ro) | dec_active | dec_active_ecn | dec_counter;
+  wire dec_hit = dec_global | dec_shadow | dec_active | dec_shadow_ecn | dec_active_ecn | dec_counter
+    | dec_status | stat_hit;
+  wire dec_read_only = (dec_global & dec_global_ro) | dec_active | dec_active_ecn | dec_counter
+    | dec_status;
   wire dec_err = !dec_hit || (pwrite && dec_read_only);
 
   wire [WR_W-1:0] dec_wmask;
@@ -595,6 +667,8 @@ module slb_csr (
   wire [1:0] wr_pool_size_index = wr_addr[3:2];
   wire wr_pool_size = wr_fire && in_block(wr_addr, ADDR_POOL_SIZE, POOL_SIZE_BLOCK_LSB);
   wire wr_shadow = wr_fire && apb_shadow_q;
+  wire [PORT_W-1:0] wr_port = wr_addr[2+:PORT_W];
+  wire wr_crd_shr_size = wr_fire && in_block(wr_addr, ADDR_CRD_SHR_SIZE, PORT_BLOCK_LSB);
 
   // port mode and enable, and the enabled ports from the same edge
   wire wr_port_mode = wr_fire && (wr_addr == ADDR_PORT_MODE);
@@ -639,6 +713,16 @@ module slb_csr (
       reg_qpc_50g_q <= QPC_50G;
       reg_qpc_100g_q <= QPC_100G;
       reg_qpc_400g_q <= QPC_400G;
+      reg_rx_mode_q <= {NUM_PORTS{RX_MODE_PFC}};
+      reg_crd_rsv_size_q <= RESET_CRD_RSV_SIZE;
+      reg_crd_shr_size_q <= {NUM_PORTS{RESET_CRD_SHR_SIZE}};
+      reg_elig_rsv_thr_q <= RESET_ELIG_THR;
+      reg_elig_shr_thr_q <= RESET_ELIG_THR;
+      reg_wd_en_q <= 1'b0;
+      reg_wd_drop_q <= 1'b0;
+      reg_wd_tick_q <= RESET_WD_TICK;
+      reg_wd_limit_q <= RESET_WD_LIMIT;
+      reg_wd_restore_q <= RESET_WD_RESTORE;
       int_enable_q <= {INT_W{1'b0}};
     end else if (wr_fire) begin
       case (wr_addr)
@@ -663,11 +747,42 @@ module slb_csr (
         ADDR_INT_ENABLE: begin
           int_enable_q <= (int_enable_q & wr_keep[INT_W-1:0]) | wr_data[INT_W-1:0];
         end
+        ADDR_RX_MODE: begin
+          reg_rx_mode_q <= (reg_rx_mode_q & wr_keep[NUM_PORTS*RX_MODE_W-1:0])
+            | wr_data[NUM_PORTS*RX_MODE_W-1:0];
+        end
+        ADDR_CRD_RSV_SIZE: begin
+          reg_crd_rsv_size_q <= (reg_crd_rsv_size_q & wr_keep[CRD_W-1:0]) | wr_data[CRD_W-1:0];
+        end
+        ADDR_ELIG_RSV_THR: begin
+          reg_elig_rsv_thr_q <= (reg_elig_rsv_thr_q & wr_keep[CRD_W-1:0]) | wr_data[CRD_W-1:0];
+        end
+        ADDR_ELIG_SHR_THR: begin
+          reg_elig_shr_thr_q <= (reg_elig_shr_thr_q & wr_keep[CRD_W-1:0]) | wr_data[CRD_W-1:0];
+        end
+        ADDR_WD_CFG: begin
+          reg_wd_en_q   <= (reg_wd_en_q & wr_keep[WD_EN_BIT]) | wr_data[WD_EN_BIT];
+          reg_wd_drop_q <= (reg_wd_drop_q & wr_keep[WD_DROP_BIT]) | wr_data[WD_DROP_BIT];
+        end
+        ADDR_WD_TICK: begin
+          reg_wd_tick_q <= (reg_wd_tick_q & wr_keep[WD_W-1:0]) | wr_data[WD_W-1:0];
+        end
+        ADDR_WD_LIMIT: begin
+          reg_wd_limit_q <= (reg_wd_limit_q & wr_keep[WD_W-1:0]) | wr_data[WD_W-1:0];
+        end
+        ADDR_WD_RESTORE: begin
+          reg_wd_restore_q <= (reg_wd_restore_q & wr_keep[WD_W-1:0]) | wr_data[WD_W-1:0];
+        end
         default: begin
           if (wr_pool_size) begin
             reg_pool_size_q[wr_pool_size_index*CNT_W+:CNT_W] <=
               (reg_pool_size_q[wr_pool_size_index*CNT_W+:CNT_W] & wr_keep[CNT_W-1:0])
               | wr_data[CNT_W-1:0];
+          end
+          if (wr_crd_shr_size) begin
+            reg_crd_shr_size_q[wr_port*CRD_W+:CRD_W] <=
+              (reg_crd_shr_size_q[wr_port*CRD_W+:CRD_W] & wr_keep[CRD_W-1:0])
+              | wr_data[CRD_W-1:0];
           end
         end
       endcase
@@ -684,6 +799,9 @@ module slb_csr (
       int_raise[INT_REL_UFLOW] = int_raise[INT_REL_UFLOW]
         | (rel_rsp_valid[lane] & rel_rsp_uflow[lane]);
     end
+    int_raise[INT_CRD_ERR]   = egr_evt_crd_err;
+    int_raise[INT_WD_STORM]  = |egr_evt_storm;
+    int_raise[INT_RX_REJECT] = pfcrx_evt_valid && (pfcrx_evt_reason != RX_REASON_NONE);
   end
 
   wire wr_int_status = wr_fire && (wr_addr == ADDR_INT_STATUS);
@@ -799,6 +917,44 @@ module slb_csr (
     .cfg_ecn_slope(cfg_ecn_slope)
   );
 
+  // statistics, written with byte strobes or cleared all at once
+  wire stat_start = apb_start && pwrite;
+  wire stat_clear = stat_start && (dec_addr == ADDR_STAT_CLEAR) && pstrb[0] && pwdata[0];
+
+  slb_csr_stat #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS)
+  ) u_stat (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ready(ready),
+    .adm_req_valid(adm_req_valid),
+    .adm_req_in_port(adm_req_in_port),
+    .adm_req_prio(adm_req_prio),
+    .adm_rsp_valid(adm_rsp_valid),
+    .adm_rsp_admit(adm_rsp_admit),
+    .adm_rsp_reason(adm_rsp_reason),
+    .rel_req_valid(rel_req_valid),
+    .rel_req_eg_port(rel_req_eg_port),
+    .rel_req_tc(rel_req_tc),
+    .rel_rsp_valid(rel_rsp_valid),
+    .rel_rsp_ce(rel_rsp_ce),
+    .pfc_req_valid(pfc_req_valid),
+    .pfc_req_ready(pfc_req_ready),
+    .pfcrx_evt_valid(pfcrx_evt_valid),
+    .pfcrx_evt_port(pfcrx_evt_port),
+    .pfcrx_evt_reason(pfcrx_evt_reason),
+    .pfcrx_evt_pause(pfcrx_evt_pause),
+    .egr_evt_storm(egr_evt_storm),
+    .rd_addr(dec_addr),
+    .rd_hit(stat_hit),
+    .rd_data(rd_stat),
+    .wr_start(stat_start),
+    .wr_data(pwdata),
+    .wr_mask(dec_wmask),
+    .clear_start(stat_clear)
+  );
+
   // configuration outputs
   assign cfg_port_mode = reg_port_mode_q;
   assign cfg_port_en = reg_port_en_q;
@@ -809,5 +965,15 @@ module slb_csr (
   assign cfg_qpc_50g = reg_qpc_50g_q;
   assign cfg_qpc_100g = reg_qpc_100g_q;
   assign cfg_qpc_400g = reg_qpc_400g_q;
+  assign cfg_rx_mode = reg_rx_mode_q;
+  assign cfg_crd_rsv_size = reg_crd_rsv_size_q;
+  assign cfg_crd_shr_size = reg_crd_shr_size_q;
+  assign cfg_elig_rsv_thr = reg_elig_rsv_thr_q;
+  assign cfg_elig_shr_thr = reg_elig_shr_thr_q;
+  assign cfg_wd_en = reg_wd_en_q;
+  assign cfg_wd_drop = reg_wd_drop_q;
+  assign cfg_wd_tick = reg_wd_tick_q;
+  assign cfg_wd_limit = reg_wd_limit_q;
+  assign cfg_wd_restore = reg_wd_restore_q;
 
 endmodule

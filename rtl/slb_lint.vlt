@@ -6,12 +6,3 @@ lint_off -rule UNUSEDPARAM -file "*slb_defs.vh" -match "*"
 // the bodies of the pfc receive parser and the egress credit unit are not written yet
 lint_off -rule UNUSEDSIGNAL -file "*slb_pfcrx.v" -match "*"
 lint_off -rule UNUSEDSIGNAL -file "*slb_egr.v" -match "*"
-
-// statistics and the receive, credit and watchdog registers are not written yet
-lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'adm_req_*'"
-lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'adm_rsp_*'"
-lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'rel_req_*'"
-lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'rel_rsp_ce'"
-lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'pfc_req_*'"
-lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'pfcrx_*'"
-lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'egr_*'"

@@ -4,6 +4,8 @@ rtl/slb_sync_cell.v
 rtl/slb_csr.v
 rtl/slb_csr_bank.v
 rtl/slb_csr_ecn.v
+rtl/slb_csr_stat.v
+rtl/slb_csr_stat_cnt.v
 rtl/slb_adm.v
 rtl/slb_adm_fwd.v
 rtl/slb_adm_room.v
