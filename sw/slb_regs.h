@@ -32,7 +32,20 @@
 #define SLB_INT_STATUS 0x0040u
 #define SLB_INT_ENABLE 0x0044u
 #define SLB_WM_CLEAR 0x0048u
+#define SLB_STAT_CLEAR 0x004Cu
+#define SLB_RX_MODE 0x0050u
+#define SLB_CRD_RSV_SIZE 0x0054u
+#define SLB_ELIG_RSV_THR 0x0058u
+#define SLB_ELIG_SHR_THR 0x005Cu
+#define SLB_WD_CFG 0x0060u
+#define SLB_WD_TICK 0x0064u
+#define SLB_WD_LIMIT 0x0068u
+#define SLB_WD_RESTORE 0x006Cu
 #define SLB_PFC_STATE(port) (0x0080u + 4u * (port))
+#define SLB_CRD_SHR_SIZE(port) (0x00C0u + 4u * (port))
+#define SLB_PAUSE_STATE(port) (0x0100u + 4u * (port))
+#define SLB_CRD_SHR_USED(port) (0x0140u + 4u * (port))
+#define SLB_CRD_USED(q) (0x0200u + 4u * (q))
 
 #define SLB_ID_VALUE 0x534C4201u
 
@@ -49,8 +62,12 @@
 #define SLB_QPC_MASK 0x3FFFFFFu
 #define SLB_QPC_FRAC_BITS 24u
 
-#define SLB_INT_LOSSLESS_DROP 0x1u
-#define SLB_INT_REL_UFLOW 0x2u
+#define SLB_INT_LOSSLESS_DROP 0x01u
+#define SLB_INT_REL_UFLOW 0x02u
+#define SLB_INT_CRD_ERR 0x04u
+#define SLB_INT_WD_STORM 0x08u
+#define SLB_INT_RX_REJECT 0x10u
+#define SLB_INT_ALL 0x1Fu
 
 #define SLB_WM_CLEAR_KIND_MASK 0x7u
 #define SLB_WM_CLEAR_KIND_SHIFT 0u
@@ -70,7 +87,35 @@
 #define SLB_PFC_STATE_OWED_MASK 0xFF00u
 #define SLB_PFC_STATE_OWED_SHIFT 8u
 
-/* global reset values */
+#define SLB_STAT_CLEAR_ALL 0x1u
+
+/* receive mode, two bits per port */
+#define SLB_RX_MODE_MASK 0x3u
+#define SLB_RX_MODE_SHIFT(port) (2u * (port))
+#define SLB_RX_MODE_OFF 0u
+#define SLB_RX_MODE_PAUSE 1u
+#define SLB_RX_MODE_PFC 2u
+#define SLB_RX_MODE_OFF3 3u
+#define SLB_RX_MODE_VALUE(port, mode) (((unsigned)(mode) & SLB_RX_MODE_MASK) << SLB_RX_MODE_SHIFT(port))
+
+/* tx fifo credits and eligibility thresholds, in cells */
+#define SLB_CRD_MASK 0xFFFu
+#define SLB_CRD_USED_RSV_MASK 0x00000FFFu
+#define SLB_CRD_USED_RSV_SHIFT 0u
+#define SLB_CRD_USED_BORROW_MASK 0x0FFF0000u
+#define SLB_CRD_USED_BORROW_SHIFT 16u
+
+#define SLB_PAUSE_STATE_PAUSED_MASK 0x00FFu
+#define SLB_PAUSE_STATE_PAUSED_SHIFT 0u
+#define SLB_PAUSE_STATE_RECOVER_MASK 0xFF00u
+#define SLB_PAUSE_STATE_RECOVER_SHIFT 8u
+
+/* pfc watchdog */
+#define SLB_WD_CFG_EN 0x1u
+#define SLB_WD_CFG_DROP 0x2u
+#define SLB_WD_MASK 0xFFFFu
+
+/* global reset values, write-only registers read zero */
 #define SLB_PORT_MODE_RESET 0x0u
 #define SLB_PORT_ENABLE_RESET ((1u << SLB_NUM_PORTS) - 1u)
 #define SLB_GHDRM_SIZE_RESET 4096u
@@ -83,6 +128,22 @@
 #define SLB_QPC_400G_RESET 0x1A0AAABu
 #define SLB_INT_STATUS_RESET 0x0u
 #define SLB_INT_ENABLE_RESET 0x0u
+#define SLB_COMMIT_RESET 0x0u
+#define SLB_WM_CLEAR_RESET 0x0u
+#define SLB_STAT_CLEAR_RESET 0x0u
+#define SLB_RX_MODE_RESET (0xAAAAAAAAu >> (32u - 2u * SLB_NUM_PORTS))
+#define SLB_CRD_RSV_SIZE_RESET 256u
+#define SLB_ELIG_RSV_THR_RESET 189u
+#define SLB_ELIG_SHR_THR_RESET 189u
+#define SLB_WD_CFG_RESET 0x0u
+#define SLB_WD_TICK_RESET 480u
+#define SLB_WD_LIMIT_RESET 200u
+#define SLB_WD_RESTORE_RESET 200u
+#define SLB_PFC_STATE_RESET 0x0u
+#define SLB_CRD_SHR_SIZE_RESET 1024u
+#define SLB_PAUSE_STATE_RESET 0x0u
+#define SLB_CRD_SHR_USED_RESET 0x0u
+#define SLB_CRD_USED_RESET 0x0u
 
 /* per-pg threshold banks, shadow read-write and active read-only */
 #define SLB_SHADOW_BASE 0x1000u
@@ -174,5 +235,34 @@
 
 #define SLB_COUNTER_MASK 0xFFFFu
 #define SLB_PG_POOL_MASK 0x3u
+
+/* statistics, 32-bit event counters that wrap, read-write and zero after reset */
+#define SLB_DROP_PG(pg) (0xA000u + 4u * (pg))
+#define SLB_ECN_MARK(q) (0xA200u + 4u * (q))
+#define SLB_PFC_TX(port) (0xA400u + 4u * (port))
+#define SLB_PFC_RX(port) (0xA440u + 4u * (port))
+#define SLB_PAUSE_RX(port) (0xA480u + 4u * (port))
+#define SLB_RX_REJECT(port) (0xA4C0u + 4u * (port))
+#define SLB_WD_STORM(port) (0xA500u + 4u * (port))
+#define SLB_DROP_REASON(r) (0xA540u + 4u * (r))
+#define SLB_REJECT_REASON(r) (0xA560u + 4u * (r))
+
+#define SLB_STAT_MASK 0xFFFFFFFFu
+#define SLB_STAT_RESET 0x0u
+
+/* admission drop reasons, 1 to 5 */
+#define SLB_DROP_BAD_LEN 1u
+#define SLB_DROP_PORT_OFF 2u
+#define SLB_DROP_BUF_FULL 3u
+#define SLB_DROP_LOSSY 4u
+#define SLB_DROP_LOSSLESS 5u
+
+/* frame reject reasons, 1 to 6 */
+#define SLB_REJECT_BAD 1u
+#define SLB_REJECT_LENGTH 2u
+#define SLB_REJECT_DA 3u
+#define SLB_REJECT_ETHERTYPE 4u
+#define SLB_REJECT_OPCODE 5u
+#define SLB_REJECT_MODE 6u
 
 #endif
