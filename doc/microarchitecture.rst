@@ -21,6 +21,11 @@ All state is in flops.
    * - ``slb_csr_ecn``
      - shadow and active ECN parameter flops of every queue, and their read
        multiplexer
+   * - ``slb_csr_stat``
+     - statistic counters, their event registers and request delay lines,
+       and their read multiplexer
+   * - ``slb_csr_stat_cnt``
+     - one 32-bit statistic with its write port
    * - ``slb_adm``
      - three admission lanes, stages A1 to A4
    * - ``slb_rel``
@@ -195,10 +200,58 @@ that ends it, after the W1C clear of that clock, so a cause raised in the
 clearing clock stays latched.
 ``irq`` is the AND-OR of the INT_STATUS and INT_ENABLE flops, with no flop of
 its own.
+The causes of bits 2 to 4 come from ``egr_evt_crd_err``, the OR of
+``egr_evt_storm`` and a ``pfcrx_evt_valid`` with a nonzero reason, whose bus
+timing is already the event clock.
 
-The read multiplexers for the shadow bank, the active bank, the ECN banks and
-the counter file are each 128 words deep at the full size and are placed in the first
-access clock, behind the input delay of ``paddr``.
+The receive, credit and watchdog settings are global register flops like the
+others, with one CRD_SHR_SIZE flop set per port.
+PAUSE_STATE, CRD_SHR_USED and CRD_USED read ``pfcrx_paused``,
+``egr_recover`` and the ``egr_*`` credit buses in the first access clock.
+
+The read multiplexers for the shadow bank, the active bank, the ECN banks,
+the counter file and the statistics are at most 128 words deep at the full
+size and are placed in the first access clock, behind the input delay of
+``paddr``.
+
+Statistics
+~~~~~~~~~~
+
+``slb_csr_stat`` holds 347 statistics at the full size, 11,104 counter flops
+and about 850 flops of event registers, delay lines and write selects.
+An event takes two edges to reach a read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - work
+   * - e
+     - the event is on its bus: an admission or release response, a PFC
+       handshake, ``pfcrx_evt_*`` or ``egr_evt_storm``
+   * - e + 1
+     - event registers hold the lane valid bits with their PG, queue, port
+       and reason; every counter decodes its own increment (0 to 3 for the
+       lanes, 0 to ``NUM_PRIOS`` for WD_STORM) and adds it
+   * - e + 2
+     - the counter includes the event
+
+A drop or a mark is counted on the PG or queue of its request, so
+``adm_req_*`` and ``rel_req_*`` pass through delay lines of 4 and 6 clocks,
+whose valid bits are loaded only while ``ready`` is high.
+
+A statistic write or a STAT_CLEAR is decoded in the first access clock into
+a select flop per counter, with the data and byte mask in shared flops (a
+clear loads zero into every byte).
+In the completing clock the counter takes the selected bytes in place of its
+own in front of the adder, so the events of the clock before still add.
+The carry from the low bits into the upper bits goes through a prefix AND
+tree, because synthesis builds a plain add as a ripple chain, which did not
+fit behind the write select.
+
+``make synth UNIT=slb_csr`` meets 2.083 ns before repair, with an ideal clock
+and wires by fan-out: the worst path is a statistic write select to its
+counter at +124 ps, and ``paddr`` to the read data at +217 ps.
 
 slb_cnt
 -------
