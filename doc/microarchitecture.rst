@@ -361,6 +361,122 @@ level counter with the threshold registers.
 They feed only the PG's own state and offer logic, and neither lies on the
 path of ``tick_yield`` or ``pfc_req_ready``.
 
+slb_pfcrx
+---------
+
+``slb_pfcrx`` parses the MAC Control stream at one beat per clock and holds
+the pause timer of every egress queue.
+It keeps no copy of a frame.
+Every beat adds its ``rx_tkeep`` bits to a byte count and its bad-frame flag
+to a sticky bit, and advances a beat index.
+The beats that carry fields write only those fields: beat 0 the port and the
+destination address check, beat 1 the EtherType and opcode checks, and beats
+2 to 4 the bytes 16 to 33 that hold the PAUSE time, the class-enable vector
+and the class times.
+The byte count saturates at 64 and the beat index at 7, so a long frame
+cannot wrap them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - clock
+     - work
+   * - F1
+     - every beat, *f* for the last
+     - count bytes, capture fields; on the last beat run the checks in their
+       order and decide which classes the frame loads
+   * - F2
+     - *a* = *f* + 1
+     - frame event registers (``evt_*``), load decode per queue, load value
+       T - y(*a*) of each class
+   * - F3
+     - *a* + 1
+     - run flag and count of the loaded timers, start phase taken from the
+       shared load phase register, expiry compare and ``paused``
+   * - F4
+     - *a* + 2 on
+     - start phase in the timer's own register
+
+The checks of the last beat use the registered header bits, the byte count
+and bad flag including the last beat, and the enable and receive mode of the
+registered port.
+A frame that ends on its first beat fails the length check, so the mode
+check never needs the port of the current beat, which only ``evt_port``
+takes.
+The field registers are not double-buffered.
+An accepted frame has at least eight beats, so the next frame writes bytes
+16 to 33 no earlier than *a* + 2, after the timers have loaded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - width
+     - contents
+   * - ``pfcrx_beat_f1``
+     - 3
+     - beat index in the frame, saturating at 7
+   * - ``pfcrx_length_f1``
+     - 7
+     - ``rx_tkeep`` bits of the earlier beats, saturating at 64
+   * - ``pfcrx_bad_f1``
+     - 1
+     - an earlier beat had the bad-frame flag
+   * - ``pfcrx_port_f1``
+     - PORT_W
+     - port of the first beat
+   * - ``pfcrx_da_ok_f1``, ``pfcrx_type_ok_f1``, ``pfcrx_op_pfc_f1``,
+       ``pfcrx_op_pause_f1``
+     - 1 each
+     - header checks of beats 0 and 1
+   * - ``pfcrx_pause_time_f2``
+     - 16
+     - bytes 16 and 17, the PAUSE time, with the class-enable vector in the
+       low byte
+   * - ``g_time[i].time_f2``
+     - 16 per class
+     - bytes 18 + 2i and 19 + 2i
+   * - ``pfcrx_evt_valid_f2``, ``pfcrx_evt_port_f2``,
+       ``pfcrx_evt_reason_f2``, ``pfcrx_evt_pause_f2``
+     - 1, PORT_W, 3, 1
+     - the ``evt_*`` outputs
+   * - ``pfcrx_load_prio_f2``
+     - one per class
+     - classes that the acting frame loads on ``pfcrx_evt_port_f2``
+   * - ``pfcrx_load_phase_f3``
+     - 24
+     - φ(*a*) of the last frame that loaded a timer
+   * - ``pfcrx_fresh_f3``
+     - one per queue
+     - the timer was loaded in the previous clock
+   * - ``pfcrx_run_f3``
+     - one per queue
+     - run flag
+   * - ``pfcrx_count_f3``
+     - 18 per queue
+     - signed remaining count in quanta
+   * - ``pfcrx_start_phase_f4``
+     - 24 per queue
+     - load phase p0, valid from the second clock after the load
+
+At 16 ports and 8 priorities the unit holds 5,836 flops, as reported by
+``make synth UNIT=slb_pfcrx``, of which 5,632 are the timers.
+
+``paused`` is the run flag of the clock gated by the expiry test, and has no
+flop of its own, because ``slb_egr`` registers it into eligibility.
+The expiry test compares ``tick_phase`` with the start phase as a tree of
+bit pairs, since a plain magnitude compare is built as a chain.
+To keep ``tick_phase`` off every other path, the start phase is loaded from
+``pfcrx_load_phase_f3`` one clock after the load, and in that clock the
+compare reads the shared register through ``pfcrx_fresh_f3``.
+The count does not depend on the expiry either.
+A running timer subtracts the yield even in the clock in which it expires,
+because its count is not read again before the next load.
+The count is formed for each of the four yields ahead of ``tick_yield``,
+which only selects one of them, and the load value of each class is formed
+the same way.
+
 slb_rel
 -------
 
