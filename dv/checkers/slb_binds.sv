@@ -79,3 +79,31 @@ bind slb_top slb_port_checker #(
   .prdata(prdata),
   .pslverr(pslverr)
 );
+
+bind slb_pfcrx slb_pfcrx_checker #(
+  .NUM_PORTS(NUM_PORTS),
+  .NUM_PRIOS(NUM_PRIOS)
+) u_pfcrx_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .ready(ready),
+  .rx_tvalid(rx_tvalid),
+  .rx_tready(rx_tready),
+  .rx_tdata(rx_tdata),
+  .rx_tkeep(rx_tkeep),
+  .rx_tlast(rx_tlast),
+  .rx_tuser(rx_tuser),
+  .cfg_port_en(cfg_port_en),
+  .cfg_rx_mode(cfg_rx_mode),
+  .tick_yield(tick_yield),
+  .tick_phase(tick_phase),
+  .paused(paused),
+  .evt_valid(evt_valid),
+  .evt_port(evt_port),
+  .evt_reason(evt_reason),
+  .evt_pause(evt_pause),
+  .timer_load(pfcrx_load_f2),
+  .timer_run(pfcrx_run_f3),
+  .timer_count(pfcrx_count_f3),
+  .timer_start_phase(pfcrx_start_phase_f3)
+);
