@@ -409,8 +409,8 @@ Captures and their pcaps are written to ``build/tests``.
 Bound checkers
 --------------
 
-``dv/checkers/slb_binds.sv`` binds three checker modules into ``slb_top``, so
-they run in every test and in both simulators.
+``dv/checkers/slb_binds.sv`` binds three checker modules into ``slb_top``
+and one into ``slb_pfcrx``, so they run in every test and in both simulators.
 They read the top-level ports and the internal buses of the
 microarchitecture (``adm_cm_*``, ``rel_cm_*``, ``cnt_*``, ``cfg_*`` and the PG
 state of PFC transmit), and keep their own accumulators and gap counters.
@@ -421,6 +421,9 @@ Verilator also skips a property whose antecedent spans two clocks and whose
 ``|=>`` consequent contains ``||``, so ``a_xoff_latency`` is written with
 ``$past``.
 The commit buses of clock *c* are compared with C(*c* + 1).
+``slb_pfcrx_checker`` compares the timers with registered copies of their
+previous clock rather than with ``$past``, because in Verilator ``$past`` of
+the timer count returned its value of two clocks before.
 Rules that also hold in reset start at the second clock edge, because the
 first edge samples the block before its asynchronous reset has acted.
 A failed property stops Verilator and makes Poppy exit with an error, so the
@@ -479,6 +482,27 @@ test fails in either simulator.
      - ``a_gap``
      - a request without an XOFF bit only when the checker's own gap
        counter is zero
+   * - ``slb_pfcrx_checker``
+     - ``a_tready``, ``a_evt_after_last``, ``a_evt_origin``,
+       ``a_evt_port``, ``a_evt_reason``, ``a_evt_pause``
+     - ``rx_tready`` equals ``ready``, and exactly one frame event follows
+       each last beat, with the port of the first beat and the reject
+       reason and PAUSE flag of the checks in order, from the checker's own
+       copy of bytes 0 to 33
+   * -
+     - ``a_load``
+     - the timers loaded at *a* are the enabled classes of an accepted PFC
+       frame, or every class of an accepted PAUSE frame, on its port
+   * -
+     - ``a_paused``
+     - a queue is paused while its run flag is set and the yields since the
+       load, plus φ(*c*) less φ(*a*), are below its time
+   * -
+     - ``a_paused_runs``, ``a_count_range``, ``a_rise_by_load``,
+       ``a_count_step``, ``a_expiry_stops``
+     - a paused timer runs, a running count stays within -3 to 65,535, a
+       pause starts only after a load, a paused timer subtracts the yield
+       and keeps its start phase, and an expiry clears the run flag
    * - ``slb_port_checker``
      - ``a_pready_access``, ``a_pready_ready``, ``a_first_access_waits``,
        ``a_second_access_ends``, ``a_completion_known``
