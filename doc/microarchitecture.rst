@@ -21,6 +21,11 @@ All state is in flops.
    * - ``slb_csr_ecn``
      - shadow and active ECN parameter flops of every queue, and their read
        multiplexer
+   * - ``slb_csr_stat``
+     - statistic counters, their event registers and request delay lines,
+       and their read multiplexer
+   * - ``slb_csr_stat_cnt``
+     - one 32-bit statistic with its write port
    * - ``slb_adm``
      - three admission lanes, stages A1 to A4
    * - ``slb_rel``
@@ -202,10 +207,58 @@ that ends it, after the W1C clear of that clock, so a cause raised in the
 clearing clock stays latched.
 ``irq`` is the AND-OR of the INT_STATUS and INT_ENABLE flops, with no flop of
 its own.
+The causes of bits 2 to 4 come from ``egr_evt_crd_err``, the OR of
+``egr_evt_storm`` and a ``pfcrx_evt_valid`` with a nonzero reason, whose bus
+timing is already the event clock.
 
-The read multiplexers for the shadow bank, the active bank, the ECN banks and
-the counter file are each 128 words deep at the full size and are placed in the first
-access clock, behind the input delay of ``paddr``.
+The receive, credit and watchdog settings are global register flops like the
+others, with one CRD_SHR_SIZE flop set per port.
+PAUSE_STATE, CRD_SHR_USED and CRD_USED read ``pfcrx_paused``,
+``egr_recover`` and the ``egr_*`` credit buses in the first access clock.
+
+The read multiplexers for the shadow bank, the active bank, the ECN banks,
+the counter file and the statistics are at most 128 words deep at the full
+size and are placed in the first access clock, behind the input delay of
+``paddr``.
+
+Statistics
+~~~~~~~~~~
+
+``slb_csr_stat`` holds 347 statistics at the full size, 11,104 counter flops
+and about 850 flops of event registers, delay lines and write selects.
+An event takes two edges to reach a read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - work
+   * - e
+     - the event is on its bus: an admission or release response, a PFC
+       handshake, ``pfcrx_evt_*`` or ``egr_evt_storm``
+   * - e + 1
+     - event registers hold the lane valid bits with their PG, queue, port
+       and reason; every counter decodes its own increment (0 to 3 for the
+       lanes, 0 to ``NUM_PRIOS`` for WD_STORM) and adds it
+   * - e + 2
+     - the counter includes the event
+
+A drop or a mark is counted on the PG or queue of its request, so
+``adm_req_*`` and ``rel_req_*`` pass through delay lines of 4 and 6 clocks,
+whose valid bits are loaded only while ``ready`` is high.
+
+A statistic write or a STAT_CLEAR is decoded in the first access clock into
+a select flop per counter, with the data and byte mask in shared flops (a
+clear loads zero into every byte).
+In the completing clock the counter takes the selected bytes in place of its
+own in front of the adder, so the events of the clock before still add.
+The carry from the low bits into the upper bits goes through a prefix AND
+tree, because synthesis builds a plain add as a ripple chain, which did not
+fit behind the write select.
+
+``make synth UNIT=slb_csr`` meets 2.083 ns before repair, with an ideal clock
+and wires by fan-out: the worst path is a statistic write select to its
+counter at +124 ps, and ``paddr`` to the read data at +217 ps.
 
 slb_cnt
 -------
@@ -387,6 +440,121 @@ parallel and forms each carry into the whole part by a parallel prefix, so the
 port mode only selects the yield and the next phase at the end of the clock.
 ``tick_yield`` is the whole part of the phase plus the quanta per clock of this
 clock, held at 3, and ``tick_phase`` is the accumulator register.
+slb_pfcrx
+---------
+
+``slb_pfcrx`` parses the MAC Control stream at one beat per clock and holds
+the pause timer of every egress queue.
+It keeps no copy of a frame.
+Every beat adds its ``rx_tkeep`` bits to a byte count and its bad-frame flag
+to a sticky bit, and advances a beat index.
+The beats that carry fields write only those fields: beat 0 the port and the
+destination address check, beat 1 the EtherType and opcode checks, and beats
+2 to 4 the bytes 16 to 33 that hold the PAUSE time, the class-enable vector
+and the class times.
+The byte count saturates at 64 and the beat index at 7, so a long frame
+cannot wrap them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - clock
+     - work
+   * - F1
+     - every beat, *f* for the last
+     - count bytes, capture fields; on the last beat run the checks in their
+       order and decide which classes the frame loads
+   * - F2
+     - *a* = *f* + 1
+     - frame event registers (``evt_*``), load decode per queue, load value
+       T - y(*a*) of each class
+   * - F3
+     - *a* + 1
+     - run flag and count of the loaded timers, start phase taken from the
+       shared load phase register, expiry compare and ``paused``
+   * - F4
+     - *a* + 2 on
+     - start phase in the timer's own register
+
+The checks of the last beat use the registered header bits, the byte count
+and bad flag including the last beat, and the enable and receive mode of the
+registered port.
+A frame that ends on its first beat fails the length check, so the mode
+check never needs the port of the current beat, which only ``evt_port``
+takes.
+The field registers are not double-buffered.
+An accepted frame has at least eight beats, so the next frame writes bytes
+16 to 33 no earlier than *a* + 2, after the timers have loaded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - width
+     - contents
+   * - ``pfcrx_beat_f1``
+     - 3
+     - beat index in the frame, saturating at 7
+   * - ``pfcrx_length_f1``
+     - 7
+     - ``rx_tkeep`` bits of the earlier beats, saturating at 64
+   * - ``pfcrx_bad_f1``
+     - 1
+     - an earlier beat had the bad-frame flag
+   * - ``pfcrx_port_f1``
+     - PORT_W
+     - port of the first beat
+   * - ``pfcrx_da_ok_f1``, ``pfcrx_type_ok_f1``, ``pfcrx_op_pfc_f1``,
+       ``pfcrx_op_pause_f1``
+     - 1 each
+     - header checks of beats 0 and 1
+   * - ``pfcrx_pause_time_f2``
+     - 16
+     - bytes 16 and 17, the PAUSE time, with the class-enable vector in the
+       low byte
+   * - ``g_time[i].time_f2``
+     - 16 per class
+     - bytes 18 + 2i and 19 + 2i
+   * - ``pfcrx_evt_valid_f2``, ``pfcrx_evt_port_f2``,
+       ``pfcrx_evt_reason_f2``, ``pfcrx_evt_pause_f2``
+     - 1, PORT_W, 3, 1
+     - the ``evt_*`` outputs
+   * - ``pfcrx_load_prio_f2``
+     - one per class
+     - classes that the acting frame loads on ``pfcrx_evt_port_f2``
+   * - ``pfcrx_load_phase_f3``
+     - 24
+     - φ(*a*) of the last frame that loaded a timer
+   * - ``pfcrx_fresh_f3``
+     - one per queue
+     - the timer was loaded in the previous clock
+   * - ``pfcrx_run_f3``
+     - one per queue
+     - run flag
+   * - ``pfcrx_count_f3``
+     - 18 per queue
+     - signed remaining count in quanta
+   * - ``pfcrx_start_phase_f4``
+     - 24 per queue
+     - load phase p0, valid from the second clock after the load
+
+At 16 ports and 8 priorities the unit holds 5,836 flops, as reported by
+``make synth UNIT=slb_pfcrx``, of which 5,632 are the timers.
+
+``paused`` is the run flag of the clock gated by the expiry test, and has no
+flop of its own, because ``slb_egr`` registers it into eligibility.
+The expiry test compares ``tick_phase`` with the start phase as a tree of
+bit pairs, since a plain magnitude compare is built as a chain.
+To keep ``tick_phase`` off every other path, the start phase is loaded from
+``pfcrx_load_phase_f3`` one clock after the load, and in that clock the
+compare reads the shared register through ``pfcrx_fresh_f3``.
+The count does not depend on the expiry either.
+A running timer subtracts the yield even in the clock in which it expires,
+because its count is not read again before the next load.
+The count is formed for each of the four yields ahead of ``tick_yield``,
+which only selects one of them, and the load value of each class is formed
+the same way.
 
 slb_rel
 -------
