@@ -351,9 +351,8 @@ class slb_model;
   bit [31:0] apb_rdata;
   bit apb_error;
 
-  // statistics registers, and the receive and egress events that they and the interrupts count
+  // statistics registers
   slb_stats_model stats;
-  slb_side_events side_events;
 
   // statistics for the tests
   longint admit_by_bucket[];
@@ -464,7 +463,6 @@ class slb_model;
     apb_error = 0;
 
     stats.reset();
-    side_events.clear();
   endfunction
 
   // configuration views
