@@ -80,12 +80,15 @@ bind slb_top slb_port_checker #(
   .pslverr(pslverr)
 );
 
-bind slb_pfcrx slb_pfcrx_checker #(
+// the timer registers are reached inside the parser, and the block's own
+// reset keeps the checker off before the synchronized reset has acted
+bind slb_top slb_pfcrx_checker #(
   .NUM_PORTS(NUM_PORTS),
   .NUM_PRIOS(NUM_PRIOS)
 ) u_pfcrx_checker (
   .clk(clk),
   .rst_n(rst_n),
+  .rst_sync_n(rst_sync_n),
   .ready(ready),
   .rx_tvalid(rx_tvalid),
   .rx_tready(rx_tready),
@@ -97,13 +100,13 @@ bind slb_pfcrx slb_pfcrx_checker #(
   .cfg_rx_mode(cfg_rx_mode),
   .tick_yield(tick_yield),
   .tick_phase(tick_phase),
-  .paused(paused),
-  .evt_valid(evt_valid),
-  .evt_port(evt_port),
-  .evt_reason(evt_reason),
-  .evt_pause(evt_pause),
-  .timer_load(pfcrx_load_f2),
-  .timer_run(pfcrx_run_f3),
-  .timer_count(pfcrx_count_f3),
-  .timer_start_phase(pfcrx_start_phase_f3)
+  .paused(pfcrx_paused),
+  .evt_valid(pfcrx_evt_valid),
+  .evt_port(pfcrx_evt_port),
+  .evt_reason(pfcrx_evt_reason),
+  .evt_pause(pfcrx_evt_pause),
+  .timer_load(u_pfcrx.pfcrx_load_f2),
+  .timer_run(u_pfcrx.pfcrx_run_f3),
+  .timer_count(u_pfcrx.pfcrx_count_f3),
+  .timer_start_phase(u_pfcrx.pfcrx_start_phase_f3)
 );

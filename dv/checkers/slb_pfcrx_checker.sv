@@ -1,6 +1,7 @@
 module slb_pfcrx_checker (
   clk,
   rst_n,
+  rst_sync_n,
   ready,
   rx_tvalid,
   rx_tready,
@@ -28,6 +29,7 @@ module slb_pfcrx_checker (
 
   input logic clk;
   input logic rst_n;
+  input logic rst_sync_n;
   input logic ready;
   input logic rx_tvalid;
   input logic rx_tready;
@@ -79,8 +81,8 @@ module slb_pfcrx_checker (
     length_now = length + $countones(rx_tkeep);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n || !rst_n) begin
       in_frame <= 1'b0;
       beats <= 0;
       length <= 0;
@@ -152,8 +154,8 @@ module slb_pfcrx_checker (
   logic [NUM_QUEUES-1:0] act_load;
   logic [TIME_W-1:0] act_time[NUM_PRIOS];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n || !rst_n) begin
       act_valid <= 1'b0;
       act_port <= '0;
       act_reason <= '0;
@@ -179,28 +181,28 @@ module slb_pfcrx_checker (
   a_tready: assert property (@(posedge clk) rx_tready == ready)
     else $error("rx_tready %0d differs from ready %0d", rx_tready, ready);
 
-  a_evt_after_last: assert property (@(posedge clk) disable iff (!rst_n)
+  a_evt_after_last: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
     take && rx_tlast |=> evt_valid)
     else $error("no frame event in the clock after a last beat");
 
-  a_evt_origin: assert property (@(posedge clk) disable iff (!rst_n)
+  a_evt_origin: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
     evt_valid |-> act_valid)
     else $error("frame event without a last beat in the clock before");
 
-  a_evt_port: assert property (@(posedge clk) disable iff (!rst_n)
+  a_evt_port: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
     evt_valid |-> evt_port == act_port)
     else $error("frame event on port %0d, the frame came on port %0d", evt_port, act_port);
 
-  a_evt_reason: assert property (@(posedge clk) disable iff (!rst_n)
+  a_evt_reason: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
     evt_valid |-> evt_reason == act_reason)
     else $error("frame on port %0d rejected with reason %0d, expected %0d", act_port, evt_reason,
                 act_reason);
 
-  a_evt_pause: assert property (@(posedge clk) disable iff (!rst_n)
+  a_evt_pause: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
     evt_pause == act_pause)
     else $error("pause flag %0d of the frame event, expected %0d", evt_pause, act_pause);
 
-  a_load: assert property (@(posedge clk) disable iff (!rst_n)
+  a_load: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
     timer_load == act_load)
     else $error("timer loads 0x%0h, the acting frame loads 0x%0h", timer_load, act_load);
 
@@ -220,8 +222,8 @@ module slb_pfcrx_checker (
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n || !rst_n) begin
       model_run <= '0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         model_time[q] <= '0;
@@ -252,8 +254,8 @@ module slb_pfcrx_checker (
   logic [YIELD_W-1:0] yield_before;
   logic state_before;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n || !rst_n) begin
       state_before <= 1'b0;
     end else begin
       state_before <= 1'b1;
@@ -272,30 +274,30 @@ module slb_pfcrx_checker (
     wire [FRAC_W-1:0] start_phase = timer_start_phase[q*FRAC_W+:FRAC_W];
     wire [FRAC_W-1:0] start_phase_last = start_phase_before[q*FRAC_W+:FRAC_W];
 
-    a_paused: assert property (@(posedge clk) disable iff (!rst_n)
+    a_paused: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
       paused[q] == model_paused[q])
       else $error("queue %0d paused %0d, expected %0d after %0d of %0d quanta", q, paused[q],
                   model_paused[q], model_yield[q], model_time[q]);
 
-    a_paused_runs: assert property (@(posedge clk) disable iff (!rst_n)
+    a_paused_runs: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
       paused[q] |-> timer_run[q])
       else $error("queue %0d paused with its timer stopped", q);
 
-    a_count_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_count_range: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
       timer_run[q] |-> count >= -(1 << YIELD_W) + 1 && count < (1 << TIME_W))
       else $error("queue %0d timer count %0d out of range", q, count);
 
-    a_rise_by_load: assert property (@(posedge clk) disable iff (!rst_n)
+    a_rise_by_load: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
       state_before && !paused_before[q] && paused[q] |-> load_before[q])
       else $error("queue %0d paused without a load", q);
 
-    a_count_step: assert property (@(posedge clk) disable iff (!rst_n)
+    a_count_step: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
       state_before && paused_before[q] && !load_before[q] |->
         count == count_last - signed'(TIMER_W'(yield_before)) && start_phase == start_phase_last)
       else $error("queue %0d timer count %0d after %0d less a yield of %0d", q, count, count_last,
                   yield_before);
 
-    a_expiry_stops: assert property (@(posedge clk) disable iff (!rst_n)
+    a_expiry_stops: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
       state_before && run_before[q] && !paused_before[q] && !load_before[q] |-> !timer_run[q])
       else $error("queue %0d timer kept running after its expiry", q);
   end
