@@ -409,8 +409,8 @@ Captures and their pcaps are written to ``build/tests``.
 Bound checkers
 --------------
 
-``dv/checkers/slb_binds.sv`` binds three checker modules into ``slb_top``
-and one into ``slb_pfcrx``, so they run in every test and in both simulators.
+``dv/checkers/slb_binds.sv`` binds four checker modules into ``slb_top``, so
+they run in every test and in both simulators.
 They read the top-level ports and the internal buses of the
 microarchitecture (``adm_cm_*``, ``rel_cm_*``, ``cnt_*``, ``cfg_*`` and the PG
 state of PFC transmit), and keep their own accumulators and gap counters.
@@ -421,7 +421,8 @@ Verilator also skips a property whose antecedent spans two clocks and whose
 ``|=>`` consequent contains ``||``, so ``a_xoff_latency`` is written with
 ``$past``.
 The commit buses of clock *c* are compared with C(*c* + 1).
-``slb_pfcrx_checker`` compares the timers with registered copies of their
+``slb_pfcrx_checker`` also reads the timer registers inside ``u_pfcrx``.
+It compares the timers with registered copies of their
 previous clock rather than with ``$past``, because in Verilator ``$past`` of
 the timer count returned its value of two clocks before.
 Rules that also hold in reset start at the second clock edge, because the
