@@ -684,8 +684,9 @@ The watchdog recovers a traffic class that the link partner keeps paused
 while its queue holds cells.
 It counts on a coarse tick.
 A tick counter k, zero after reset, gives a tick at every clock with k = 0
-and ``ready`` high, and then loads max(WD_TICK, 1) - 1; at other clocks it
-counts down by one.
+and ``ready`` high, and then loads max(WD_TICK, 1) - 1.
+At other clocks with ``ready`` high it counts down by one, and while
+``ready`` is low it holds.
 
 Each queue *q* of port *p* has a watch count *n* and a recovery count *m*,
 both zero after reset.
