@@ -3,9 +3,12 @@
 // every module includes the whole constant set and reads only its own part
 lint_off -rule UNUSEDPARAM -file "*slb_defs.vh" -match "*"
 
-// the bodies of the pfc receive parser and the egress credit unit are not written yet
+// egress credit sums are formed at one common width, and narrower results keep their low bits
+lint_off -rule UNUSEDSIGNAL -file "*slb_egr.v" -match "Bits of signal are not used: '*_sum*'"
+lint_off -rule UNUSEDSIGNAL -file "*slb_egr_queue.v" -match "Bits of signal are not used: '*_sum*'"
+
+// the body of the pfc receive parser is not written yet
 lint_off -rule UNUSEDSIGNAL -file "*slb_pfcrx.v" -match "*"
-lint_off -rule UNUSEDSIGNAL -file "*slb_egr.v" -match "*"
 
 // statistics and the receive, credit and watchdog registers are not written yet
 lint_off -rule UNUSEDSIGNAL -file "*slb_csr.v" -match "Signal is not used: 'adm_req_*'"

@@ -19,5 +19,7 @@ rtl/slb_cnt.v
 rtl/slb_qtick.v
 rtl/slb_pfcrx.v
 rtl/slb_egr.v
+rtl/slb_egr_queue.v
+rtl/slb_egr_wd.v
 rtl/slb_pfctx.v
 rtl/slb_top.v
