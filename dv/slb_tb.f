@@ -46,5 +46,6 @@ dv/tests/slb_test_select.sv
 dv/checkers/slb_cnt_checker.sv
 dv/checkers/slb_pfctx_checker.sv
 dv/checkers/slb_port_checker.sv
+dv/checkers/slb_egr_checker.sv
 dv/checkers/slb_binds.sv
 dv/slb_tb.sv

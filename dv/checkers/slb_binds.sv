@@ -79,3 +79,38 @@ bind slb_top slb_port_checker #(
   .prdata(prdata),
   .pslverr(pslverr)
 );
+
+bind slb_egr slb_egr_checker #(
+  .NUM_PORTS(NUM_PORTS),
+  .NUM_PRIOS(NUM_PRIOS)
+) u_egr_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .ready(ready),
+  .rel_req_valid(rel_req_valid),
+  .rel_req_eg_port(rel_req_eg_port),
+  .rel_req_tc(rel_req_tc),
+  .rel_req_cells(rel_req_cells),
+  .rel_req_discard(rel_req_discard),
+  .crd_ret_valid(crd_ret_valid),
+  .crd_ret_port(crd_ret_port),
+  .crd_ret_tc(crd_ret_tc),
+  .crd_ret_cells(crd_ret_cells),
+  .rx_paused(rx_paused),
+  .cnt_q_depth(cnt_q_depth),
+  .cfg_port_en(cfg_port_en),
+  .cfg_crd_rsv_size(cfg_crd_rsv_size),
+  .cfg_crd_shr_size(cfg_crd_shr_size),
+  .cfg_elig_rsv_thr(cfg_elig_rsv_thr),
+  .cfg_elig_shr_thr(cfg_elig_shr_thr),
+  .cfg_wd_en(cfg_wd_en),
+  .cfg_wd_drop(cfg_wd_drop),
+  .eligible(eligible),
+  .flush(flush),
+  .evt_crd_err(evt_crd_err),
+  .evt_storm(evt_storm),
+  .rsv_used(rsv_used),
+  .borrow(borrow),
+  .shr_used(shr_used),
+  .recover(recover)
+);
