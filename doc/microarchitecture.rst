@@ -43,6 +43,10 @@ All state is in flops.
      - MAC Control frame parser and the pause timer of every egress queue
    * - ``slb_egr``
      - TX FIFO credits, eligibility and flush vectors, PFC watchdog
+   * - ``slb_egr_queue``
+     - credit registers and update of one egress queue
+   * - ``slb_egr_wd``
+     - watchdog tick, watch and recovery counts of every egress queue
 
 Pipeline timing
 ---------------
@@ -692,3 +696,131 @@ borrow selects the high part.
 The read has its own copy of the queue index, reset to ones, so that
 synthesis keeps it apart from ``cm_queue`` and the read multiplexers do not
 load the commit bus.
+
+slb_egr
+-------
+
+``slb_egr`` keeps the TX FIFO credits of every egress queue and port and
+registers the eligibility and flush vectors.
+It takes the release and credit-return lanes straight from the top-level
+ports.
+One ``slb_egr_queue`` per queue holds that queue's credits and applies its
+update, the port logic in ``slb_egr`` itself combines the eight queues of a
+port into the shared credit, and ``slb_egr_wd`` runs the PFC watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - clock
+     - work
+   * - G0
+     - *c* - 1
+     - decode the return lanes presented at *c* - 1 and sum them per queue
+       into ``ret_g1``
+   * - G1
+     - *c*
+     - apply ``ret_g1`` and the consumptions presented at *c* to the credit
+       registers, form the eligibility, flush and credit error terms, step
+       the watchdog
+   * - G2
+     - *c* + 1
+     - ``eligible``, ``flush`` and ``evt_crd_err`` registers, ``evt_storm``
+       from ``slb_egr_wd``
+
+The consumptions of clock *c* come from ports that carry an input delay of
+20 percent of the clock, and they must reach both the credit registers and
+the eligibility vector of *c* + 1.
+The work on the state registers is therefore done first and in parallel.
+A queue's return falls in one of three cases: it is covered by the borrow,
+it reaches into the reserved use, or it exceeds both (a return underflow).
+The case bits come from two sums of the registers alone (B - RET and
+U\ :sub:`r` + B - RET), and they select U' and B', the credits after the
+return, before the settings are added in.
+The lane lengths are then decoded per queue and kept as two carry-save rows
+of CON, which enter the last compressions of every sum that needs them.
+
+.. list-table:: Sums of one queue in G1
+   :header-rows: 1
+
+   * - sum
+     - use
+   * - R - U'
+     - sign gives R < U', and saturated to 8 bits it is avail, the
+       reserved credit that CON can still take
+   * - CON - avail
+     - below zero CON fits the reserved credit, otherwise the value is w,
+       the cells borrowed (at zero both cases give the same credits, so
+       only the sign is tested)
+   * - U' + CON
+     - next U\ :sub:`r` when CON fits, otherwise max(U', R)
+   * - B' + w and S\ :sub:`p` - B' - w
+     - next B, clamped at S\ :sub:`p`
+   * - R - RsvThreshold - U' - CON
+     - reserved part of the eligibility test, with a zero RsvThreshold
+       passing whenever R >= U'
+
+The port sums the eight ``repaid`` values (x) of its queues and the eight
+``spill`` values (w) as carry-save rows.
+The base, max(0, U\ :sub:`s` - X), comes from registers and settings only,
+and so do S\ :sub:`p` - base and S\ :sub:`p` - ShrThreshold - base, which
+are formed as single rows.
+The two rows of W then meet one compression with each of them and with the
+base, which gives the overrun test, the shared part of the eligibility test
+and the next U\ :sub:`s`.
+Every carry chain on these paths is a parallel prefix, because synthesis
+builds a plain add as a ripple chain.
+The sums are formed 15 bits wide, which holds every signed value that they
+can take.
+
+A port that is disabled in *c* loads zero into all its credit registers and
+gates its errors, so its consumptions and returns have no effect.
+``ret_g1`` is loaded on every port, and the enable of the clock in which a
+return is applied decides whether it counts.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - register
+     - width
+     - contents
+   * - ``g_queue[q].u_queue/rsv_used_g1``
+     - 12 per queue
+     - U\ :sub:`r`, output as ``rsv_used``
+   * - ``g_queue[q].u_queue/borrow_g1``
+     - 12 per queue
+     - B, output as ``borrow``
+   * - ``g_queue[q].u_queue/ret_g1``
+     - 10 per queue
+     - returns presented in the previous clock, up to 3 x 255 cells
+   * - ``egr_shr_used_g1``
+     - 12 per port
+     - U\ :sub:`s`, output as ``shr_used``
+   * - ``egr_eligible_g2``, ``egr_flush_g2``
+     - one per queue
+     - ``eligible`` and ``flush``
+   * - ``egr_crd_err_g2``
+     - 1
+     - ``evt_crd_err``
+   * - ``u_wd/wd_tick_count_w1``
+     - 16
+     - tick counter k
+   * - ``u_wd/g_queue[q].watch_w1``, ``u_wd/g_queue[q].restore_w1``
+     - 16 and 16 per queue
+     - watch count n and recovery count m, ``recover`` is m > 0
+   * - ``u_wd/wd_storm_w2``
+     - one per queue
+     - ``evt_storm``
+
+At 16 ports and 8 priorities this is about 9,000 flops, of which 4,096 are
+the watchdog counts.
+
+The watchdog has one tick counter for the block.
+It gives a tick in a clock with k = 0 and ``ready`` high, then loads
+max(WD_TICK, 1) - 1, and otherwise counts down to zero and stays there, so
+the clock between the release of the synchronized reset and ``ready`` does
+not start a count.
+Each queue compares n with WD_LIMIT - 1, which is formed once for all
+queues, with WD_LIMIT = 0 treated as a storm at every tick while stalled.
+Pause comes from ``pfcrx_paused`` and the depth from ``cnt_q_depth``, both
+for the same clock, so ``recover`` and the stall test need no alignment.
