@@ -202,7 +202,9 @@ def main():
 
     rows = read_table()
     taken = {(row[2], row[3]) for row in rows}
-    next_id = 1 + max([int(row[0][1:]) for row in rows] or [0])
+    # rows that left the table keep their ids as comment lines
+    left = [int(m) for m in re.findall(r"^# m(\d+) ", TABLE.read_text(), re.M)] if TABLE.exists() else []
+    next_id = 1 + max([int(row[0][1:]) for row in rows] + left or [0])
 
     pool = {}
     only = set(filter(None, args.units.split(",")))
