@@ -111,12 +111,14 @@ bind slb_top slb_pfcrx_checker #(
   .timer_start_phase(u_pfcrx.pfcrx_start_phase_f3)
 );
 
-bind slb_egr slb_egr_checker #(
+// the block's own reset keeps the checker off before the synchronized reset has acted
+bind slb_top slb_egr_checker #(
   .NUM_PORTS(NUM_PORTS),
   .NUM_PRIOS(NUM_PRIOS)
 ) u_egr_checker (
   .clk(clk),
   .rst_n(rst_n),
+  .rst_sync_n(rst_sync_n),
   .ready(ready),
   .rel_req_valid(rel_req_valid),
   .rel_req_eg_port(rel_req_eg_port),
@@ -127,7 +129,7 @@ bind slb_egr slb_egr_checker #(
   .crd_ret_port(crd_ret_port),
   .crd_ret_tc(crd_ret_tc),
   .crd_ret_cells(crd_ret_cells),
-  .rx_paused(rx_paused),
+  .rx_paused(pfcrx_paused),
   .cnt_q_depth(cnt_q_depth),
   .cfg_port_en(cfg_port_en),
   .cfg_crd_rsv_size(cfg_crd_rsv_size),
@@ -136,12 +138,12 @@ bind slb_egr slb_egr_checker #(
   .cfg_elig_shr_thr(cfg_elig_shr_thr),
   .cfg_wd_en(cfg_wd_en),
   .cfg_wd_drop(cfg_wd_drop),
-  .eligible(eligible),
-  .flush(flush),
-  .evt_crd_err(evt_crd_err),
-  .evt_storm(evt_storm),
-  .rsv_used(rsv_used),
-  .borrow(borrow),
-  .shr_used(shr_used),
-  .recover(recover)
+  .eligible(egr_eligible),
+  .flush(egr_flush),
+  .evt_crd_err(egr_evt_crd_err),
+  .evt_storm(egr_evt_storm),
+  .rsv_used(egr_rsv_used),
+  .borrow(egr_borrow),
+  .shr_used(egr_shr_used),
+  .recover(egr_recover)
 );

@@ -1,6 +1,7 @@
 module slb_egr_checker (
   clk,
   rst_n,
+  rst_sync_n,
   ready,
   rel_req_valid,
   rel_req_eg_port,
@@ -35,6 +36,7 @@ module slb_egr_checker (
 
   input logic clk;
   input logic rst_n;
+  input logic rst_sync_n;
   input logic ready;
   input logic [NUM_LANES-1:0] rel_req_valid;
   input logic [NUM_LANES*PORT_W-1:0] rel_req_eg_port;
@@ -91,8 +93,8 @@ module slb_egr_checker (
   int pending[NUM_QUEUES];
   logic [NUM_PORTS-1:0] errored;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         held[q] <= 0;
         pending[q] <= 0;
@@ -121,17 +123,17 @@ module slb_egr_checker (
       for (int i = 0; i < NUM_PRIOS; i++) borrow_sum += int'(borrow[(p*NUM_PRIOS+i)*CRD_W+:CRD_W]);
     end
 
-    a_shr_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    a_shr_bound: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
       1'b1 |=> shr_now <= $past(cfg_crd_shr_size[p*CRD_W+:CRD_W]))
       else $error("port %0d shared use %0d above the shared credit %0d", p, shr_now,
                   $past(cfg_crd_shr_size[p*CRD_W+:CRD_W]));
 
-    a_shr_disabled: assert property (@(posedge clk) disable iff (!rst_n)
+    a_shr_disabled: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
       !cfg_port_en[p] |=> shr_now == '0)
       else $error("port %0d shared use %0d after a clock disabled", p, shr_now);
 
     // where no overrun or underflow happened, the port's shared use is the sum of its borrows
-    a_borrow_sum: assert property (@(posedge clk) disable iff (!rst_n)
+    a_borrow_sum: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
       counted[p] |-> int'(shr_now) == borrow_sum)
       else $error("port %0d shared use %0d against a borrow sum of %0d", p, shr_now, borrow_sum);
 
@@ -141,28 +143,28 @@ module slb_egr_checker (
       wire [CRD_W-1:0] borrow_now = borrow[Q*CRD_W+:CRD_W];
 
       // U_r stays within R, or does not grow once R was lowered under it
-      a_rsv_bound: assert property (@(posedge clk) disable iff (!rst_n)
+      a_rsv_bound: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         1'b1 |=> rsv_now <= $past(cfg_crd_rsv_size) || rsv_now <= $past(rsv_used[Q*CRD_W+:CRD_W]))
         else $error("queue %0d reserved use %0d grew past the reserved credit %0d", Q, rsv_now,
                     $past(cfg_crd_rsv_size));
 
-      a_borrow_bound: assert property (@(posedge clk) disable iff (!rst_n)
+      a_borrow_bound: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         1'b1 |=> borrow_now <= $past(cfg_crd_shr_size[p*CRD_W+:CRD_W]))
         else $error("queue %0d borrow %0d above the shared credit %0d", Q, borrow_now,
                     $past(cfg_crd_shr_size[p*CRD_W+:CRD_W]));
 
-      a_credit_disabled: assert property (@(posedge clk) disable iff (!rst_n)
+      a_credit_disabled: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         !cfg_port_en[p] |=> rsv_now == '0 && borrow_now == '0)
         else $error("queue %0d holds credit after a clock with its port disabled", Q);
 
       // without errors, reserved use and borrow add up to the cells consumed and not returned
-      a_credit_held: assert property (@(posedge clk) disable iff (!rst_n)
+      a_credit_held: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         counted[p] |-> int'(rsv_now) + int'(borrow_now) == held[Q])
         else $error("queue %0d reserved %0d and borrow %0d against %0d cells held", Q, rsv_now,
                     borrow_now, held[Q]);
 
       // eligibility from the state of the clock before and the credits after its update
-      a_eligible: assert property (@(posedge clk) disable iff (!rst_n)
+      a_eligible: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         1'b1 |=> eligible[Q] == ($past(ready && cfg_port_en[p] && (!rx_paused[Q] || recover[Q])) &&
                                  ($past(int'(cfg_crd_rsv_size)) - int'(rsv_now) >=
                                   $past(int'(cfg_elig_rsv_thr)) ||
@@ -171,29 +173,29 @@ module slb_egr_checker (
                                   $past(int'(cfg_elig_shr_thr)))))
         else $error("queue %0d eligible %0d against the rule", Q, eligible[Q]);
 
-      a_eligible_ready: assert property (@(posedge clk) disable iff (!rst_n)
+      a_eligible_ready: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         eligible[Q] |-> ready && $past(ready))
         else $error("queue %0d eligible in a clock without ready before it", Q);
 
-      a_flush: assert property (@(posedge clk) disable iff (!rst_n)
+      a_flush: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         1'b1 |=> flush[Q] == $past(ready && cnt_q_depth[Q*CNT_W+:CNT_W] != '0 &&
                                    (!cfg_port_en[p] || (recover[Q] && cfg_wd_drop))))
         else $error("queue %0d flush %0d against the rule", Q, flush[Q]);
 
-      a_flush_queued: assert property (@(posedge clk) disable iff (!rst_n)
+      a_flush_queued: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         flush[Q] |-> $past(cnt_q_depth[Q*CNT_W+:CNT_W] != '0))
         else $error("queue %0d flushed with an empty queue", Q);
 
-      a_storm_stalled: assert property (@(posedge clk) disable iff (!rst_n)
+      a_storm_stalled: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         evt_storm[Q] |-> $past(cfg_port_en[p] && cfg_wd_en && rx_paused[Q] &&
                                cnt_q_depth[Q*CNT_W+:CNT_W] != '0 && !recover[Q]))
         else $error("queue %0d storm without a stalled queue", Q);
 
-      a_recover_start: assert property (@(posedge clk) disable iff (!rst_n)
+      a_recover_start: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         1'b1 ##1 $rose(recover[Q]) |-> evt_storm[Q])
         else $error("queue %0d recovery started without a storm", Q);
 
-      a_recover_armed: assert property (@(posedge clk) disable iff (!rst_n)
+      a_recover_armed: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
         !(cfg_port_en[p] && cfg_wd_en) |=> !recover[Q])
         else $error("queue %0d recovering after the watchdog or port was disabled", Q);
     end
