@@ -7,9 +7,6 @@ They worked concrete cases through it and reported faults they could show.
 A second review of the plan and the requirements added DR-13 to DR-18.
 The table keeps each failing case, its severity, the fix and the test or run
 that covers it.
-A covering entry marked *not built yet* belongs to a unit that does not exist
-in this release, and its rule is already written into the interface
-specification.
 
 .. list-table::
    :header-rows: 1
