@@ -3,5 +3,6 @@
 // every module includes the whole constant set and reads only its own part
 lint_off -rule UNUSEDPARAM -file "*slb_defs.vh" -match "*"
 
-// the body of the egress credit unit is not written yet
-lint_off -rule UNUSEDSIGNAL -file "*slb_egr.v" -match "*"
+// egress credit sums are formed at one common width, and narrower results keep their low bits
+lint_off -rule UNUSEDSIGNAL -file "*slb_egr.v" -match "Bits of signal are not used: '*_sum*'"
+lint_off -rule UNUSEDSIGNAL -file "*slb_egr_queue.v" -match "Bits of signal are not used: '*_sum*'"
