@@ -945,8 +945,9 @@ An event at clock *e* counts from clock *e* + 2, so a read whose first access
 clock is *c* returns the events at clocks up to *c* - 2.
 Several events of one clock on one counter all count.
 A statistic is read and write: a write at clock *w* loads the bytes that
-``pstrb`` selects, keeps the others, and the statistic then adds the events
-at clocks from *w* - 1 on.
+``pstrb`` selects, keeps the others as a read with first access clock *w*
+would return them, and the statistic then adds the events at clocks from
+*w* - 1 on.
 A write of one to STAT_CLEAR at *w* clears every statistic in the same way.
 A frame counts at the clock at which it acts.
 
