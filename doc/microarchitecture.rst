@@ -953,8 +953,8 @@ port into the shared credit, and ``slb_egr_wd`` runs the PFC watchdog.
        the watchdog
    * - G2
      - *c* + 1
-     - ``eligible``, ``flush`` and ``evt_crd_err`` registers, ``evt_storm``
-       from ``slb_egr_wd``
+     - registers of the ``eligible`` terms, ``flush`` and the per-port
+       credit errors, ``evt_storm`` from ``slb_egr_wd``
 
 The consumptions of clock *c* come from ports that carry an input delay of
 20 percent of the clock, and they must reach both the credit registers and
@@ -965,8 +965,10 @@ it reaches into the reserved use, or it exceeds both (a return underflow).
 The case bits come from two sums of the registers alone (B - RET and
 U\ :sub:`r` + B - RET), and they select U' and B', the credits after the
 return, before the settings are added in.
-The lane lengths are then decoded per queue and kept as two carry-save rows
-of CON, which enter the last compressions of every sum that needs them.
+The port and traffic class of each lane are decoded once, and a queue only
+ands two of the decoded bits to find its lanes.
+The lane lengths are kept as two carry-save rows of CON, which enter the
+last compressions of every sum that needs them.
 
 .. list-table:: Sums of one queue in G1
    :header-rows: 1
@@ -988,18 +990,36 @@ of CON, which enter the last compressions of every sum that needs them.
      - reserved part of the eligibility test, with a zero RsvThreshold
        passing whenever R >= U'
 
-The port sums the eight ``repaid`` values (x) of its queues and the eight
-``spill`` values (w) as carry-save rows.
-The base, max(0, U\ :sub:`s` - X), comes from registers and settings only,
-and so do S\ :sub:`p` - base and S\ :sub:`p` - ShrThreshold - base, which
-are formed as single rows.
-The two rows of W then meet one compression with each of them and with the
-base, which gives the overrun test, the shared part of the eligibility test
-and the next U\ :sub:`s`.
+A lane consumes on one queue only, so the port adds the borrows of its
+queues as three rows, one per lane, instead of eight.
+Each queue puts its w in the row of the last lane that hit it, and the port
+ORs the rows of its eight queues.
+The eight ``repaid`` values (x) are summed as carry-save rows.
+The overrun test, max(0, U\ :sub:`s` - X) + W > S\ :sub:`p`, is split into
+W > S\ :sub:`p` and U\ :sub:`s` - X + W > S\ :sub:`p`, so it does not wait for
+the carry chain of U\ :sub:`s` - X.
+S\ :sub:`p` - U\ :sub:`s` comes from registers and settings, the two rows of
+X are added to it without a carry chain, and the three rows of W meet two
+compressions and one carry chain.
+The first test, with S\ :sub:`p` clipped to 0 to 255, is 10 bits wide,
+because W is at most 189.
+The shared part of the eligibility test is split in the same way, with
+S\ :sub:`p` - ShrThreshold in place of S\ :sub:`p`.
+
+U\ :sub:`s` is not added up in the clock of its update.
+The port registers the base, max(0, U\ :sub:`s` - X), the three rows of W,
+the overrun flag and S\ :sub:`p`, and in the next clock U\ :sub:`s` is
+S\ :sub:`p` after an overrun and the sum of the base and the rows otherwise.
+That sum is formed at the start of the clock, for ``shr_used`` and for the
+port's own sums, so every value seen outside is exact in every clock.
+In the same way the eligibility vector is registered as three terms (port
+enabled and not paused or recovering, the reserved test per queue, the
+shared test per port) and combined behind the registers, and the credit
+error is registered per port and ORed behind the registers.
 Every carry chain on these paths is a parallel prefix, because synthesis
 builds a plain add as a ripple chain.
-The sums are formed 15 bits wide, which holds every signed value that they
-can take.
+The wide sums are formed 15 bits wide, which holds every signed value that
+they can take.
 
 A port that is disabled in *c* loads zero into all its credit registers and
 gates its errors, so its consumptions and returns have no effect.
@@ -1021,15 +1041,25 @@ return is applied decides whether it counts.
    * - ``g_queue[q].u_queue/ret_g1``
      - 10 per queue
      - returns presented in the previous clock, up to 3 x 255 cells
-   * - ``egr_shr_used_g1``
-     - 12 per port
-     - U\ :sub:`s`, output as ``shr_used``
-   * - ``egr_eligible_g2``, ``egr_flush_g2``
+   * - ``egr_shr_base_g1``, ``egr_shr_spill_g1``
+     - 12 and 3 x 8 per port
+     - base and rows of W, whose sum is U\ :sub:`s`, output as ``shr_used``
+   * - ``egr_shr_over_g1``, ``egr_shr_size_g1``
+     - 1 and 12 per port
+     - overrun in the last update and the S\ :sub:`p` it clamped to
+   * - ``egr_open_g2``, ``egr_rsv_ok_g2``
      - one per queue
-     - ``eligible`` and ``flush``
+     - terms of ``eligible``, port enabled and not paused or recovering,
+       and the reserved test
+   * - ``egr_shr_ok_g2``
+     - one per port
+     - shared test, the last term of ``eligible``
+   * - ``egr_flush_g2``
+     - one per queue
+     - ``flush``
    * - ``egr_crd_err_g2``
-     - 1
-     - ``evt_crd_err``
+     - one per port
+     - credit errors, ORed into ``evt_crd_err``
    * - ``u_wd/wd_tick_count_w1``
      - 16
      - tick counter k
@@ -1040,7 +1070,7 @@ return is applied decides whether it counts.
      - one per queue
      - ``evt_storm``
 
-At 16 ports and 8 priorities this is about 9,000 flops, of which 4,096 are
+At 16 ports and 8 priorities this is about 9,800 flops, of which 4,096 are
 the watchdog counts.
 
 The watchdog has one tick counter for the block.

@@ -85,6 +85,7 @@ module slb_egr (
   localparam CON_W = LEN_W;
   localparam SUM_W = CRD_W + 3;
   localparam [SUM_W-1:0] SUM_ONE = {{(SUM_W - 1) {1'b0}}, 1'b1};
+  localparam LANE_W = CON_W + 2;
 
   localparam [31:0] PRIOS_WORD = NUM_PRIOS;
   localparam [QUEUE_W-1:0] PRIOS_QUEUE = PRIOS_WORD[QUEUE_W-1:0];
@@ -150,6 +151,85 @@ module slb_egr (
     end
   endfunction
 
+  // a - w0 - w1 - w2 < 0 on the narrow sums of one clock of lanes
+  function below_spill;
+    input [LANE_W-1:0] a;
+    input [NUM_LANES*CON_W-1:0] spill;
+    reg [2*LANE_W-1:0] first;
+    reg [2*LANE_W-1:0] second;
+    reg [LANE_W-1:0] half;
+    reg [LANE_W-1:0] carry_out;
+    reg [LANE_W-1:0] passes;
+    integer span;
+    integer index;
+    begin
+      first = {((a & ~lane_row(spill, 0)) | (a & ~lane_row(spill, 1)) |
+          (~lane_row(spill, 0) & ~lane_row(spill, 1))) << 1,
+          a ^ ~lane_row(spill, 0) ^ ~lane_row(spill, 1)};
+      first[LANE_W] = 1'b1;
+
+      // the inverted rows take +1 each, two in free carry bits and one as the carry in
+      second = {((first[0+:LANE_W] & first[LANE_W+:LANE_W]) |
+          (first[0+:LANE_W] & ~lane_row(spill, 2)) |
+          (first[LANE_W+:LANE_W] & ~lane_row(spill, 2))) << 1,
+          first[0+:LANE_W] ^ first[LANE_W+:LANE_W] ^ ~lane_row(spill, 2)};
+      second[LANE_W] = 1'b1;
+      half = second[0+:LANE_W] ^ second[LANE_W+:LANE_W];
+      carry_out = second[0+:LANE_W] & second[LANE_W+:LANE_W];
+      passes = half;
+      carry_out[0] = carry_out[0] | half[0];
+      for (span = 1; span < LANE_W; span = span * 2) begin
+        for (index = LANE_W - 1; index >= span; index = index - 1) begin
+          carry_out[index] = carry_out[index] | (passes[index] & carry_out[index-span]);
+          passes[index] = passes[index] & passes[index-span];
+        end
+      end
+      below_spill = half[LANE_W-1] ^ carry_out[LANE_W-2];
+    end
+  endfunction
+
+  // a - w0 - w1 - w2 < 0 with a as two wide rows
+  function below_spill_rows;
+    input [2*SUM_W-1:0] a;
+    input [NUM_LANES*CON_W-1:0] spill;
+    reg [2*SUM_W-1:0] lanes;
+    reg [2*SUM_W-1:0] first;
+    reg [2*SUM_W-1:0] second;
+    reg [SUM_W-1:0] total;
+    begin
+      lanes = compress(~{{(SUM_W - CON_W) {1'b0}}, spill[0+:CON_W]},
+          ~{{(SUM_W - CON_W) {1'b0}}, spill[CON_W+:CON_W]},
+          ~{{(SUM_W - CON_W) {1'b0}}, spill[2*CON_W+:CON_W]});
+      first = compress(a[0+:SUM_W], a[SUM_W+:SUM_W] | SUM_ONE, lanes[0+:SUM_W]);
+      second = compress(first[0+:SUM_W], first[SUM_W+:SUM_W] | SUM_ONE,
+          lanes[SUM_W+:SUM_W] | SUM_ONE);
+      total = add(second[0+:SUM_W], second[SUM_W+:SUM_W], 1'b0);
+      below_spill_rows = total[SUM_W-1];
+    end
+  endfunction
+
+  function [LANE_W-1:0] lane_row;
+    input [NUM_LANES*CON_W-1:0] spill;
+    input integer index;
+    begin
+      lane_row = {{(LANE_W - CON_W) {1'b0}}, spill[index*CON_W+:CON_W]};
+    end
+  endfunction
+
+  // a signed room clipped to -1..255, which decides every compare with one clock of lanes
+  function [LANE_W-1:0] clip;
+    input [SUM_W-1:0] value;
+    begin
+      if (value[SUM_W-1]) begin
+        clip = {LANE_W{1'b1}};
+      end else if (|value[SUM_W-2:CON_W]) begin
+        clip = {{(LANE_W - CON_W) {1'b0}}, {CON_W{1'b1}}};
+      end else begin
+        clip = {{(LANE_W - CON_W) {1'b0}}, value[CON_W-1:0]};
+      end
+    end
+  endfunction
+
   genvar lane;
   genvar queue;
   genvar port;
@@ -167,32 +247,49 @@ module slb_egr (
     end
   endgenerate
 
-  // G1: consumption lanes
-  wire [NUM_LANES-1:0] egr_con_good_g1;
-  wire [NUM_LANES*QUEUE_W-1:0] egr_con_queue_g1;
+  // G1: consumption lanes, with the port and traffic class decoded once per lane, so that
+  // a queue only ands two of the decoded bits
+  wire [NUM_LANES*NUM_PORTS-1:0] egr_con_port_g1;
+  wire [NUM_LANES*NUM_PRIOS-1:0] egr_con_prio_g1;
+  wire [NUM_LANES*CELL_W-1:0] egr_con_cells_g1;
 
   generate
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_con_lane
       wire [LEN_W-1:0] len = rel_req_cells[lane*LEN_W+:LEN_W];
-
-      assign egr_con_good_g1[lane] = ready && rel_req_valid[lane] && !rel_req_discard[lane] &&
+      wire good = ready && rel_req_valid[lane] && !rel_req_discard[lane] &&
           len != {LEN_W{1'b0}} && len <= MAX_CELLS;
-      assign egr_con_queue_g1[lane*QUEUE_W+:QUEUE_W] =
-          {{PRIO_W{1'b0}}, rel_req_eg_port[lane*PORT_W+:PORT_W]} * PRIOS_QUEUE +
-          {{PORT_W{1'b0}}, rel_req_tc[lane*PRIO_W+:PRIO_W]};
+
+      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+        localparam [31:0] PORT_INDEX = port;
+
+        assign egr_con_port_g1[lane*NUM_PORTS+port] = good &&
+            rel_req_eg_port[lane*PORT_W+:PORT_W] == PORT_INDEX[PORT_W-1:0];
+      end
+
+      for (queue = 0; queue < NUM_PRIOS; queue = queue + 1) begin : g_prio
+        localparam [31:0] PRIO_INDEX = queue;
+
+        assign egr_con_prio_g1[lane*NUM_PRIOS+queue] =
+            rel_req_tc[lane*PRIO_W+:PRIO_W] == PRIO_INDEX[PRIO_W-1:0];
+      end
+
+      assign egr_con_cells_g1[lane*CELL_W+:CELL_W] = len[CELL_W-1:0];
     end
   endgenerate
 
   // per-queue credits, each queue adding up its own lanes
   wire [NUM_QUEUES*RET_W-1:0] egr_repaid_g1;
   wire [NUM_QUEUES-1:0] egr_uflow_g1;
-  wire [NUM_QUEUES*CON_W-1:0] egr_spill_g1;
+  wire [NUM_QUEUES*NUM_LANES*CON_W-1:0] egr_spill_g1;
   wire [NUM_QUEUES-1:0] egr_rsv_ok_g1;
 
   generate
     for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue
       localparam [31:0] QUEUE_INDEX = queue;
+      localparam [31:0] QUEUE_PORT = queue / NUM_PRIOS;
+      localparam [31:0] QUEUE_PRIO = queue % NUM_PRIOS;
       reg [NUM_LANES*SUM_W-1:0] ret_lanes;
+      reg [NUM_LANES-1:0] con_hit;
       reg [NUM_LANES*CELL_W-1:0] con_lanes;
       wire [2*SUM_W-1:0] ret_rows;
       wire [SUM_W-1:0] ret_sum;
@@ -203,9 +300,9 @@ module slb_egr (
           ret_lanes[j*SUM_W+:SUM_W] = {SUM_W{egr_ret_take_g0[j] &&
               egr_ret_queue_g0[j*QUEUE_W+:QUEUE_W] == QUEUE_INDEX[QUEUE_W-1:0]}} &
               {{(SUM_W - LEN_W) {1'b0}}, crd_ret_cells[j*LEN_W+:LEN_W]};
-          con_lanes[j*CELL_W+:CELL_W] = {CELL_W{egr_con_good_g1[j] &&
-              egr_con_queue_g1[j*QUEUE_W+:QUEUE_W] == QUEUE_INDEX[QUEUE_W-1:0]}} &
-              rel_req_cells[j*LEN_W+:CELL_W];
+          con_hit[j] = egr_con_port_g1[j*NUM_PORTS+QUEUE_PORT] &&
+              egr_con_prio_g1[j*NUM_PRIOS+QUEUE_PRIO];
+          con_lanes[j*CELL_W+:CELL_W] = {CELL_W{con_hit[j]}} & egr_con_cells_g1[j*CELL_W+:CELL_W];
         end
       end
 
@@ -221,13 +318,14 @@ module slb_egr (
         .rst_n(rst_n),
         .port_en(cfg_port_en[queue/NUM_PRIOS]),
         .ret_cells(ret_sum[RET_W-1:0]),
+        .con_hit(con_hit),
         .con_lanes(con_lanes),
         .rsv_size(cfg_crd_rsv_size),
         .rsv_thr(cfg_elig_rsv_thr),
         .shr_size(cfg_crd_shr_size[(queue/NUM_PRIOS)*CRD_W+:CRD_W]),
         .repaid(egr_repaid_g1[queue*RET_W+:RET_W]),
         .uflow(egr_uflow_g1[queue]),
-        .spill(egr_spill_g1[queue*CON_W+:CON_W]),
+        .spill_rows(egr_spill_g1[queue*NUM_LANES*CON_W+:NUM_LANES*CON_W]),
         .rsv_ok(egr_rsv_ok_g1[queue]),
         .rsv_used(rsv_used[queue*CRD_W+:CRD_W]),
         .borrow(borrow[queue*CRD_W+:CRD_W])
@@ -235,79 +333,118 @@ module slb_egr (
     end
   endgenerate
 
-  // per-port shared credit: U_s = min(S, max(0, U_s - X) + W)
-  reg [NUM_PORTS*CRD_W-1:0] egr_shr_used_g1;
+  // per-port shared credit: U_s = min(S, max(0, U_s - X) + W). U_s is kept as its base,
+  // the three lane rows of W, the overrun flag and S, and is formed at the start of the
+  // next clock, so that the lanes meet no full-width carry chain and drive no register
+  // select in the clock they arrive.
+  reg [NUM_PORTS*CRD_W-1:0] egr_shr_base_g1;
+  reg [NUM_PORTS*NUM_LANES*CON_W-1:0] egr_shr_spill_g1;
+  reg [NUM_PORTS-1:0] egr_shr_over_g1;
+  reg [NUM_PORTS*CRD_W-1:0] egr_shr_size_g1;
+  wire [NUM_PORTS*CRD_W-1:0] egr_shr_used_g1;
   wire [NUM_PORTS-1:0] egr_shr_ok_g1;
   wire [NUM_PORTS-1:0] egr_error_g1;
 
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       wire [SUM_W-1:0] shr_size = widen(cfg_crd_shr_size[port*CRD_W+:CRD_W]);
+      wire [NUM_LANES*CON_W-1:0] kept_lanes;
+      wire [2*SUM_W-1:0] used_rows_a;
+      wire [2*SUM_W-1:0] used_rows_b;
+      wire [SUM_W-1:0] used_sum;
+      wire [SUM_W-1:0] shr_thr = widen(cfg_elig_shr_thr);
       reg [8*SUM_W-1:0] repaid_rows;
-      reg [8*SUM_W-1:0] spill_rows;
+      reg [NUM_LANES*CON_W-1:0] spill_lanes;
       wire [2*SUM_W-1:0] repaid_sum;
-      wire [2*SUM_W-1:0] spill_sum;
-      wire [2*SUM_W-1:0] left_rows;
-      wire [SUM_W-1:0] left;
-      wire [SUM_W-1:0] base;
-      wire [SUM_W-1:0] room;
-      wire [SUM_W-1:0] thr_room;
-      wire [2*SUM_W-1:0] over_rows;
-      wire [SUM_W-1:0] over;
-      wire [2*SUM_W-1:0] thr_rows_a;
-      wire [2*SUM_W-1:0] thr_rows;
-      wire [SUM_W-1:0] thr_over;
-      wire [2*SUM_W-1:0] shr_rows;
-      wire [SUM_W-1:0] shr_sum;
       integer i;
 
-      // eight rows, the queues of the port and zeros
+      // U_s of this clock
+      assign kept_lanes = egr_shr_spill_g1[port*NUM_LANES*CON_W+:NUM_LANES*CON_W];
+      assign used_rows_a = compress(widen(egr_shr_base_g1[port*CRD_W+:CRD_W]),
+          {{(SUM_W - CON_W) {1'b0}}, kept_lanes[0+:CON_W]},
+          {{(SUM_W - CON_W) {1'b0}}, kept_lanes[CON_W+:CON_W]});
+      assign used_rows_b = compress(used_rows_a[0+:SUM_W], used_rows_a[SUM_W+:SUM_W],
+          {{(SUM_W - CON_W) {1'b0}}, kept_lanes[2*CON_W+:CON_W]});
+      assign used_sum = add(used_rows_b[0+:SUM_W], used_rows_b[SUM_W+:SUM_W], 1'b0);
+      assign egr_shr_used_g1[port*CRD_W+:CRD_W] = egr_shr_over_g1[port] ?
+          egr_shr_size_g1[port*CRD_W+:CRD_W] : used_sum[CRD_W-1:0];
+
+      // eight rows of X, the queues of the port and zeros
       always @(*) begin
         repaid_rows = {8*SUM_W{1'b0}};
-        spill_rows = {8*SUM_W{1'b0}};
         for (i = 0; i < NUM_PRIOS; i = i + 1) begin
           repaid_rows[i*SUM_W+:SUM_W] =
               {{(SUM_W - RET_W) {1'b0}}, egr_repaid_g1[(port*NUM_PRIOS+i)*RET_W+:RET_W]};
-          spill_rows[i*SUM_W+:SUM_W] =
-              {{(SUM_W - CON_W) {1'b0}}, egr_spill_g1[(port*NUM_PRIOS+i)*CON_W+:CON_W]};
         end
       end
 
       assign repaid_sum = compress_eight(repaid_rows);
-      assign spill_sum = compress_eight(spill_rows);
 
-      // returns first, clamped at zero
+      // three rows of W, one per lane, since a lane borrows on one queue at most
+      always @(*) begin
+        spill_lanes = {NUM_LANES*CON_W{1'b0}};
+        for (i = 0; i < NUM_PRIOS; i = i + 1) begin
+          spill_lanes = spill_lanes |
+              egr_spill_g1[(port*NUM_PRIOS+i)*NUM_LANES*CON_W+:NUM_LANES*CON_W];
+        end
+      end
+
+      // base = max(0, U_s - X)
+      wire [2*SUM_W-1:0] left_rows;
+      wire [SUM_W-1:0] left_sum;
+      wire [CRD_W-1:0] base;
+
       assign left_rows = compress(widen(egr_shr_used_g1[port*CRD_W+:CRD_W]),
           ~repaid_sum[0+:SUM_W], ~repaid_sum[SUM_W+:SUM_W]);
-      assign left = add(left_rows[0+:SUM_W], left_rows[SUM_W+:SUM_W] | SUM_ONE, 1'b1);
-      assign base = left[SUM_W-1] ? {SUM_W{1'b0}} : left;
+      assign left_sum = add(left_rows[0+:SUM_W], left_rows[SUM_W+:SUM_W] | SUM_ONE, 1'b1);
+      assign base = left_sum[SUM_W-1] ? {CRD_W{1'b0}} : left_sum[CRD_W-1:0];
 
-      // S - base and S - ShrThreshold - base as single rows, so that the borrows, which
-      // arrive last, meet one compression before the carries
-      assign room = add(shr_size, ~base, 1'b1);
-      assign thr_rows_a = compress(shr_size, ~widen(cfg_elig_shr_thr), ~base);
-      assign thr_room = add(thr_rows_a[0+:SUM_W], thr_rows_a[SUM_W+:SUM_W] | SUM_ONE, 1'b1);
+      // S - base - W < 0 is tested as S - W < 0 or S - U_s + X - W < 0, and the same less
+      // ShrThreshold, so that neither waits for the carry chain of U_s - X. S - U_s and
+      // S - ShrThreshold - U_s are formed early, X stays in two rows.
+      wire [SUM_W-1:0] size_less_thr;
+      wire [SUM_W-1:0] free;
+      wire [2*SUM_W-1:0] free_thr_rows;
+      wire [SUM_W-1:0] free_thr;
+      wire [2*SUM_W-1:0] free_x_rows;
+      wire [2*SUM_W-1:0] free_thr_x_rows;
 
-      assign over_rows = compress(room, ~spill_sum[0+:SUM_W], ~spill_sum[SUM_W+:SUM_W]);
-      assign over = add(over_rows[0+:SUM_W], over_rows[SUM_W+:SUM_W] | SUM_ONE, 1'b1);
-      assign thr_rows = compress(thr_room, ~spill_sum[0+:SUM_W], ~spill_sum[SUM_W+:SUM_W]);
-      assign thr_over = add(thr_rows[0+:SUM_W], thr_rows[SUM_W+:SUM_W] | SUM_ONE, 1'b1);
+      assign size_less_thr = add(shr_size, ~shr_thr, 1'b1);
+      assign free = add(shr_size, ~widen(egr_shr_used_g1[port*CRD_W+:CRD_W]), 1'b1);
+      assign free_thr_rows = compress(shr_size, ~shr_thr,
+          ~widen(egr_shr_used_g1[port*CRD_W+:CRD_W]));
+      assign free_thr = add(free_thr_rows[0+:SUM_W], free_thr_rows[SUM_W+:SUM_W] | SUM_ONE, 1'b1);
+      assign free_x_rows = compress(free, repaid_sum[0+:SUM_W], repaid_sum[SUM_W+:SUM_W]);
+      assign free_thr_x_rows = compress(free_thr, repaid_sum[0+:SUM_W], repaid_sum[SUM_W+:SUM_W]);
 
-      assign shr_rows = compress(base, spill_sum[0+:SUM_W], spill_sum[SUM_W+:SUM_W]);
-      assign shr_sum = add(shr_rows[0+:SUM_W], shr_rows[SUM_W+:SUM_W], 1'b0);
+      wire over;
+      wire short;
 
-      assign egr_shr_ok_g1[port] = cfg_elig_shr_thr == {CRD_W{1'b0}} || !thr_over[SUM_W-1];
+      assign over = below_spill(clip(shr_size), spill_lanes) ||
+          below_spill_rows(free_x_rows, spill_lanes);
+      assign short = below_spill(clip(size_less_thr), spill_lanes) ||
+          below_spill_rows(free_thr_x_rows, spill_lanes);
+
+      assign egr_shr_ok_g1[port] = cfg_elig_shr_thr == {CRD_W{1'b0}} || !short;
       assign egr_error_g1[port] = cfg_port_en[port] &&
-          (over[SUM_W-1] || (|egr_uflow_g1[port*NUM_PRIOS+:NUM_PRIOS]));
+          (over || (|egr_uflow_g1[port*NUM_PRIOS+:NUM_PRIOS]));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          egr_shr_used_g1[port*CRD_W+:CRD_W] <= {CRD_W{1'b0}};
+          egr_shr_base_g1[port*CRD_W+:CRD_W] <= {CRD_W{1'b0}};
+          egr_shr_spill_g1[port*NUM_LANES*CON_W+:NUM_LANES*CON_W] <= {NUM_LANES*CON_W{1'b0}};
+          egr_shr_over_g1[port] <= 1'b0;
+          egr_shr_size_g1[port*CRD_W+:CRD_W] <= {CRD_W{1'b0}};
         end else if (!cfg_port_en[port]) begin
-          egr_shr_used_g1[port*CRD_W+:CRD_W] <= {CRD_W{1'b0}};
+          egr_shr_base_g1[port*CRD_W+:CRD_W] <= {CRD_W{1'b0}};
+          egr_shr_spill_g1[port*NUM_LANES*CON_W+:NUM_LANES*CON_W] <= {NUM_LANES*CON_W{1'b0}};
+          egr_shr_over_g1[port] <= 1'b0;
+          egr_shr_size_g1[port*CRD_W+:CRD_W] <= {CRD_W{1'b0}};
         end else begin
-          egr_shr_used_g1[port*CRD_W+:CRD_W] <= over[SUM_W-1] ?
-              cfg_crd_shr_size[port*CRD_W+:CRD_W] : shr_sum[CRD_W-1:0];
+          egr_shr_base_g1[port*CRD_W+:CRD_W] <= base;
+          egr_shr_spill_g1[port*NUM_LANES*CON_W+:NUM_LANES*CON_W] <= spill_lanes;
+          egr_shr_over_g1[port] <= over;
+          egr_shr_size_g1[port*CRD_W+:CRD_W] <= cfg_crd_shr_size[port*CRD_W+:CRD_W];
         end
       end
     end
@@ -341,40 +478,50 @@ module slb_egr (
     .evt_storm(evt_storm)
   );
 
-  // G2: eligibility, flush and credit error
-  reg [NUM_QUEUES-1:0] egr_eligible_g2;
+  // G2: eligibility, flush and credit error. The credit terms and the per-port errors are
+  // registered apart and combined behind the registers, so that the lanes end in a
+  // register as soon as their compares are done.
+  reg [NUM_QUEUES-1:0] egr_open_g2;
+  reg [NUM_QUEUES-1:0] egr_rsv_ok_g2;
+  reg [NUM_PORTS-1:0] egr_shr_ok_g2;
   reg [NUM_QUEUES-1:0] egr_flush_g2;
-  reg egr_crd_err_g2;
-  wire [NUM_QUEUES-1:0] egr_eligible_g1;
+  reg [NUM_PORTS-1:0] egr_crd_err_g2;
+  wire [NUM_QUEUES-1:0] egr_open_g1;
   wire [NUM_QUEUES-1:0] egr_flush_g1;
+  wire [NUM_QUEUES-1:0] egr_eligible_g2;
 
   generate
     for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_out
       wire port_en = cfg_port_en[queue/NUM_PRIOS];
       wire released = !rx_paused[queue] || egr_recover_g1[queue];
 
-      assign egr_eligible_g1[queue] = ready && port_en && released &&
-          (egr_rsv_ok_g1[queue] || egr_shr_ok_g1[queue/NUM_PRIOS]);
+      assign egr_open_g1[queue] = ready && port_en && released;
       assign egr_flush_g1[queue] = ready && egr_queued_g1[queue] &&
           (!port_en || (egr_recover_g1[queue] && cfg_wd_drop));
+      assign egr_eligible_g2[queue] = egr_open_g2[queue] &&
+          (egr_rsv_ok_g2[queue] || egr_shr_ok_g2[queue/NUM_PRIOS]);
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      egr_eligible_g2 <= {NUM_QUEUES{1'b0}};
+      egr_open_g2 <= {NUM_QUEUES{1'b0}};
+      egr_rsv_ok_g2 <= {NUM_QUEUES{1'b0}};
+      egr_shr_ok_g2 <= {NUM_PORTS{1'b0}};
       egr_flush_g2 <= {NUM_QUEUES{1'b0}};
-      egr_crd_err_g2 <= 1'b0;
+      egr_crd_err_g2 <= {NUM_PORTS{1'b0}};
     end else begin
-      egr_eligible_g2 <= egr_eligible_g1;
+      egr_open_g2 <= egr_open_g1;
+      egr_rsv_ok_g2 <= egr_rsv_ok_g1;
+      egr_shr_ok_g2 <= egr_shr_ok_g1;
       egr_flush_g2 <= egr_flush_g1;
-      egr_crd_err_g2 <= |egr_error_g1;
+      egr_crd_err_g2 <= egr_error_g1;
     end
   end
 
   assign eligible = egr_eligible_g2;
   assign flush = egr_flush_g2;
-  assign evt_crd_err = egr_crd_err_g2;
+  assign evt_crd_err = |egr_crd_err_g2;
   assign shr_used = egr_shr_used_g1;
   assign recover = egr_recover_g1;
 

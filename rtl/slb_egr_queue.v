@@ -3,13 +3,14 @@ module slb_egr_queue (
   rst_n,
   port_en,
   ret_cells,
+  con_hit,
   con_lanes,
   rsv_size,
   rsv_thr,
   shr_size,
   repaid,
   uflow,
-  spill,
+  spill_rows,
   rsv_ok,
   rsv_used,
   borrow
@@ -30,8 +31,9 @@ module slb_egr_queue (
   input wire rst_n;
   input wire port_en;
 
-  // returns presented in this clock, lane lengths on this queue in this clock
+  // returns presented in this clock, lanes on this queue in this clock
   input wire [RET_W-1:0] ret_cells;
+  input wire [NUM_LANES-1:0] con_hit;
   input wire [NUM_LANES*CELL_W-1:0] con_lanes;
 
   // settings
@@ -39,10 +41,12 @@ module slb_egr_queue (
   input wire [CRD_W-1:0] rsv_thr;
   input wire [CRD_W-1:0] shr_size;
 
-  // returns repaid from the borrow, return underflow, consumption borrowed
+  // returns repaid from the borrow, return underflow
   output wire [RET_W-1:0] repaid;
   output wire uflow;
-  output wire [CON_W-1:0] spill;
+
+  // cells borrowed, in the row of the last lane on this queue
+  output wire [NUM_LANES*CON_W-1:0] spill_rows;
 
   // R - U_r >= RsvThreshold after the update
   output wire rsv_ok;
@@ -146,12 +150,22 @@ module slb_egr_queue (
   wire [2*SUM_W-1:0] over_rows_g1;
   wire [SUM_W-1:0] over_g1;
   wire con_fits_g1;
+  wire [CON_W-1:0] spill_g1;
 
   assign over_rows_g1 = compress(con_rows_g1[SUM_W-1:0], con_rows_g1[2*SUM_W-1:SUM_W],
       ~{{(SUM_W - CON_W) {1'b0}}, avail_g1});
   assign over_g1 = add(over_rows_g1[SUM_W-1:0], over_rows_g1[2*SUM_W-1:SUM_W], 1'b1);
   assign con_fits_g1 = over_g1[SUM_W-1];
-  assign spill = con_fits_g1 ? {CON_W{1'b0}} : over_g1[CON_W-1:0];
+  assign spill_g1 = con_fits_g1 ? {CON_W{1'b0}} : over_g1[CON_W-1:0];
+
+  // the port adds one row per lane, so the borrow goes in the row of the last lane here
+  wire [NUM_LANES-1:0] last_lane_g1;
+
+  assign last_lane_g1[2] = con_hit[2];
+  assign last_lane_g1[1] = con_hit[1] && !con_hit[2];
+  assign last_lane_g1[0] = con_hit[0] && !con_hit[1] && !con_hit[2];
+  assign spill_rows = {{CON_W{last_lane_g1[2]}} & spill_g1, {CON_W{last_lane_g1[1]}} & spill_g1,
+      {CON_W{last_lane_g1[0]}} & spill_g1};
 
   // U_r: U' + CON when it fits, else max(U', R)
   wire [2*SUM_W-1:0] rsv_rows_g1;
@@ -164,18 +178,39 @@ module slb_egr_queue (
   assign rsv_next_g1 = con_fits_g1 ? rsv_sum_g1[CRD_W-1:0] :
       (rsv_over_g1 ? rsv_left_g1 : rsv_size);
 
-  // B: min(S, B' + w)
-  wire [SUM_W-1:0] spill_wide_g1;
+  // B: min(S, B' + w). When CON does not fit, w is taken as CON - avail from the rows of
+  // CON, so that these sums run beside the sign of CON - avail instead of after it.
+  wire [SUM_W-1:0] avail_wide_g1;
+  wire [2*SUM_W-1:0] borrow_rows_a_g1;
+  wire [2*SUM_W-1:0] borrow_rows_b_g1;
   wire [SUM_W-1:0] borrow_sum_g1;
+  wire [SUM_W-1:0] slack_g1;
+  wire [2*SUM_W-1:0] clamp_rows_a_g1;
+  wire [2*SUM_W-1:0] clamp_rows_b_g1;
   wire [2*SUM_W-1:0] clamp_rows_g1;
   wire [SUM_W-1:0] clamp_g1;
+  wire borrow_full_g1;
   wire [CRD_W-1:0] borrow_next_g1;
 
-  assign spill_wide_g1 = {{(SUM_W - CON_W) {1'b0}}, spill};
-  assign borrow_sum_g1 = add(widen(borrow_left_g1), spill_wide_g1, 1'b0);
-  assign clamp_rows_g1 = compress(widen(shr_size), ~widen(borrow_left_g1), ~spill_wide_g1);
-  assign clamp_g1 = add(clamp_rows_g1[SUM_W-1:0], clamp_rows_g1[2*SUM_W-1:SUM_W] | SUM_ONE, 1'b1);
-  assign borrow_next_g1 = clamp_g1[SUM_W-1] ? shr_size : borrow_sum_g1[CRD_W-1:0];
+  assign avail_wide_g1 = {{(SUM_W - CON_W) {1'b0}}, avail_g1};
+  assign borrow_rows_a_g1 = compress(widen(borrow_left_g1), ~avail_wide_g1,
+      con_rows_g1[SUM_W-1:0]);
+  assign borrow_rows_b_g1 = compress(borrow_rows_a_g1[SUM_W-1:0],
+      borrow_rows_a_g1[2*SUM_W-1:SUM_W] | SUM_ONE, con_rows_g1[2*SUM_W-1:SUM_W]);
+  assign borrow_sum_g1 = add(borrow_rows_b_g1[SUM_W-1:0], borrow_rows_b_g1[2*SUM_W-1:SUM_W],
+      1'b0);
+
+  assign slack_g1 = add(widen(shr_size), ~widen(borrow_left_g1), 1'b1);
+  assign clamp_rows_a_g1 = compress(widen(shr_size), ~widen(borrow_left_g1), avail_wide_g1);
+  assign clamp_rows_b_g1 = compress(clamp_rows_a_g1[SUM_W-1:0],
+      clamp_rows_a_g1[2*SUM_W-1:SUM_W] | SUM_ONE, ~con_rows_g1[SUM_W-1:0]);
+  assign clamp_rows_g1 = compress(clamp_rows_b_g1[SUM_W-1:0],
+      clamp_rows_b_g1[2*SUM_W-1:SUM_W] | SUM_ONE, ~con_rows_g1[2*SUM_W-1:SUM_W]);
+  assign clamp_g1 = add(clamp_rows_g1[SUM_W-1:0], clamp_rows_g1[2*SUM_W-1:SUM_W], 1'b1);
+
+  assign borrow_full_g1 = con_fits_g1 ? slack_g1[SUM_W-1] : clamp_g1[SUM_W-1];
+  assign borrow_next_g1 = borrow_full_g1 ? shr_size :
+      (con_fits_g1 ? borrow_left_g1 : borrow_sum_g1[CRD_W-1:0]);
 
   // R - U_r >= RsvThreshold after the update, from R - RsvThreshold - U' - CON, which is
   // exact when CON fits; past avail R - U_r is min(0, R - U')
