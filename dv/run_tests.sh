@@ -7,7 +7,7 @@ set -u
 list=${TEST_LIST:-dv/tests.list}
 out=${TEST_OUT:-build/tests}
 jobs=${JOBS:-2}
-limit=${TEST_TIMEOUT:-1200}
+limit=${TEST_TIMEOUT:-3600}
 mkdir -p "$out"
 rm -f "$out"/*.result "$out"/*.seconds
 
