@@ -1,14 +1,14 @@
 [options]
 
 [gold]
-read_verilog -defer -I @GOLD@/rtl @GOLD@/rtl/slb_csr.v @GOLD@/rtl/slb_csr_bank.v @GOLD@/rtl/slb_csr_ecn.v
+read_verilog -defer -I @GOLD@/rtl @GOLD@/rtl/slb_csr.v @GOLD@/rtl/slb_csr_bank.v @GOLD@/rtl/slb_csr_ecn.v @GOLD@/rtl/slb_csr_stat.v @GOLD@/rtl/slb_csr_stat_cnt.v
 read_verilog -defer -I @GOLD@/rtl @GOLD@/rtl/slb_cnt.v @ROOT@/formal/equiv/slb_wm_clear_equiv.v
 prep -top slb_wm_clear_equiv
 flatten
 async2sync
 
 [gate]
-read_verilog -defer -I @GATE@/rtl @GATE@/rtl/slb_csr.v @GATE@/rtl/slb_csr_bank.v @GATE@/rtl/slb_csr_ecn.v
+read_verilog -defer -I @GATE@/rtl @GATE@/rtl/slb_csr.v @GATE@/rtl/slb_csr_bank.v @GATE@/rtl/slb_csr_ecn.v @GATE@/rtl/slb_csr_stat.v @GATE@/rtl/slb_csr_stat_cnt.v
 read_verilog -defer -I @GATE@/rtl @GATE@/rtl/slb_cnt.v @ROOT@/formal/equiv/slb_wm_clear_equiv.v
 prep -top slb_wm_clear_equiv
 flatten

@@ -29,7 +29,32 @@ module slb_wm_clear_equiv (
   rel_cm_hdrm,
   rel_cm_ghdrm,
   rel_cm_qcells,
+  rel_cm_level,
+  rel_cm_total,
   adm_pg_busy,
+  adm_req_valid,
+  adm_req_in_port,
+  adm_req_prio,
+  adm_rsp_valid,
+  adm_rsp_admit,
+  adm_rsp_reason,
+  rel_req_valid,
+  rel_req_eg_port,
+  rel_req_tc,
+  rel_rsp_ce,
+  pfc_req_valid,
+  pfc_req_ready,
+  pfcrx_evt_valid,
+  pfcrx_evt_port,
+  pfcrx_evt_reason,
+  pfcrx_evt_pause,
+  pfcrx_paused,
+  egr_evt_crd_err,
+  egr_evt_storm,
+  egr_rsv_used,
+  egr_borrow,
+  egr_shr_used,
+  egr_recover,
   pready,
   prdata,
   pslverr,
@@ -53,6 +78,16 @@ module slb_wm_clear_equiv (
   cfg_qpc_50g,
   cfg_qpc_100g,
   cfg_qpc_400g,
+  cfg_rx_mode,
+  cfg_crd_rsv_size,
+  cfg_crd_shr_size,
+  cfg_elig_rsv_thr,
+  cfg_elig_shr_thr,
+  cfg_wd_en,
+  cfg_wd_drop,
+  cfg_wd_tick,
+  cfg_wd_limit,
+  cfg_wd_restore,
   irq,
   pg_min,
   pg_shared,
@@ -104,7 +139,32 @@ module slb_wm_clear_equiv (
   input wire [NUM_LANES*CELL_W-1:0] rel_cm_hdrm;
   input wire [NUM_LANES*CELL_W-1:0] rel_cm_ghdrm;
   input wire [NUM_LANES*CELL_W-1:0] rel_cm_qcells;
+  input wire [NUM_LANES*CELL_W-1:0] rel_cm_level;
+  input wire [NUM_LANES*CELL_W-1:0] rel_cm_total;
   input wire [NUM_PGS-1:0] adm_pg_busy;
+  input wire [NUM_LANES-1:0] adm_req_valid;
+  input wire [NUM_LANES*PORT_W-1:0] adm_req_in_port;
+  input wire [NUM_LANES*PRIO_W-1:0] adm_req_prio;
+  input wire [NUM_LANES-1:0] adm_rsp_valid;
+  input wire [NUM_LANES-1:0] adm_rsp_admit;
+  input wire [NUM_LANES*REASON_W-1:0] adm_rsp_reason;
+  input wire [NUM_LANES-1:0] rel_req_valid;
+  input wire [NUM_LANES*PORT_W-1:0] rel_req_eg_port;
+  input wire [NUM_LANES*PRIO_W-1:0] rel_req_tc;
+  input wire [NUM_LANES-1:0] rel_rsp_ce;
+  input wire [NUM_PORTS-1:0] pfc_req_valid;
+  input wire [NUM_PORTS-1:0] pfc_req_ready;
+  input wire pfcrx_evt_valid;
+  input wire [PORT_W-1:0] pfcrx_evt_port;
+  input wire [RX_REASON_W-1:0] pfcrx_evt_reason;
+  input wire pfcrx_evt_pause;
+  input wire [NUM_QUEUES-1:0] pfcrx_paused;
+  input wire egr_evt_crd_err;
+  input wire [NUM_QUEUES-1:0] egr_evt_storm;
+  input wire [NUM_QUEUES*CRD_W-1:0] egr_rsv_used;
+  input wire [NUM_QUEUES*CRD_W-1:0] egr_borrow;
+  input wire [NUM_PORTS*CRD_W-1:0] egr_shr_used;
+  input wire [NUM_QUEUES-1:0] egr_recover;
 
   output wire pready;
   output wire [APB_DATA_W-1:0] prdata;
@@ -129,6 +189,16 @@ module slb_wm_clear_equiv (
   output wire [QPC_W-1:0] cfg_qpc_50g;
   output wire [QPC_W-1:0] cfg_qpc_100g;
   output wire [QPC_W-1:0] cfg_qpc_400g;
+  output wire [NUM_PORTS*RX_MODE_W-1:0] cfg_rx_mode;
+  output wire [CRD_W-1:0] cfg_crd_rsv_size;
+  output wire [NUM_PORTS*CRD_W-1:0] cfg_crd_shr_size;
+  output wire [CRD_W-1:0] cfg_elig_rsv_thr;
+  output wire [CRD_W-1:0] cfg_elig_shr_thr;
+  output wire cfg_wd_en;
+  output wire cfg_wd_drop;
+  output wire [WD_W-1:0] cfg_wd_tick;
+  output wire [WD_W-1:0] cfg_wd_limit;
+  output wire [WD_W-1:0] cfg_wd_restore;
   output wire irq;
   output wire [NUM_PGS*CNT_W-1:0] pg_min;
   output wire [NUM_PGS*CNT_W-1:0] pg_shared;
@@ -188,6 +258,16 @@ module slb_wm_clear_equiv (
     .cfg_qpc_50g(cfg_qpc_50g),
     .cfg_qpc_100g(cfg_qpc_100g),
     .cfg_qpc_400g(cfg_qpc_400g),
+    .cfg_rx_mode(cfg_rx_mode),
+    .cfg_crd_rsv_size(cfg_crd_rsv_size),
+    .cfg_crd_shr_size(cfg_crd_shr_size),
+    .cfg_elig_rsv_thr(cfg_elig_rsv_thr),
+    .cfg_elig_shr_thr(cfg_elig_shr_thr),
+    .cfg_wd_en(cfg_wd_en),
+    .cfg_wd_drop(cfg_wd_drop),
+    .cfg_wd_tick(cfg_wd_tick),
+    .cfg_wd_limit(cfg_wd_limit),
+    .cfg_wd_restore(cfg_wd_restore),
     .cnt_pg_min(pg_min),
     .cnt_pg_shared(pg_shared),
     .cnt_pg_hdrm(pg_hdrm),
@@ -210,6 +290,29 @@ module slb_wm_clear_equiv (
     .adm_evt_lossless_drop(adm_evt_lossless_drop),
     .rel_rsp_valid(rel_rsp_valid),
     .rel_rsp_uflow(rel_rsp_uflow),
+    .adm_req_valid(adm_req_valid),
+    .adm_req_in_port(adm_req_in_port),
+    .adm_req_prio(adm_req_prio),
+    .adm_rsp_valid(adm_rsp_valid),
+    .adm_rsp_admit(adm_rsp_admit),
+    .adm_rsp_reason(adm_rsp_reason),
+    .rel_req_valid(rel_req_valid),
+    .rel_req_eg_port(rel_req_eg_port),
+    .rel_req_tc(rel_req_tc),
+    .rel_rsp_ce(rel_rsp_ce),
+    .pfc_req_valid(pfc_req_valid),
+    .pfc_req_ready(pfc_req_ready),
+    .pfcrx_evt_valid(pfcrx_evt_valid),
+    .pfcrx_evt_port(pfcrx_evt_port),
+    .pfcrx_evt_reason(pfcrx_evt_reason),
+    .pfcrx_evt_pause(pfcrx_evt_pause),
+    .pfcrx_paused(pfcrx_paused),
+    .egr_evt_crd_err(egr_evt_crd_err),
+    .egr_evt_storm(egr_evt_storm),
+    .egr_rsv_used(egr_rsv_used),
+    .egr_borrow(egr_borrow),
+    .egr_shr_used(egr_shr_used),
+    .egr_recover(egr_recover),
     .irq(irq)
   );
 
@@ -234,6 +337,8 @@ module slb_wm_clear_equiv (
     .rel_cm_hdrm(rel_cm_hdrm),
     .rel_cm_ghdrm(rel_cm_ghdrm),
     .rel_cm_qcells(rel_cm_qcells),
+    .rel_cm_level(rel_cm_level),
+    .rel_cm_total(rel_cm_total),
     .cfg_pool(cfg_pool),
     .adm_pg_busy(adm_pg_busy),
     .wm_clr_valid(wm_clr_valid),
