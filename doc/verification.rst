@@ -488,13 +488,27 @@ timed-out proof fails the target.
 Row m004 (``rtl/slb_csr.v``, ``if (wr_wm_clear) begin`` to ``if (1'b1)
 begin``) lets the watermark-clear kind and index registers load on every
 clock instead of only with a clear.
-Its harness, ``formal/equiv/slb_wm_clear_equiv.v``, holds ``slb_csr`` and
-``slb_cnt`` at 2 ports and 2 priorities, wired as in ``slb_top``, with every
-other input free, and compares every output of both units except the clear
-bus between them, the APB read data among them.
+Its harness, ``formal/equiv/slb_wm_clear_equiv.v``, holds ``slb_csr`` with
+its bank, ECN and statistics blocks and ``slb_cnt`` at 2 ports and
+2 priorities, wired as in ``slb_top``.
+Every other input of the two units is a free input of the harness, the
+statistics sources and the receive and egress events and status among them.
+Every output of both units except the clear bus between them is compared,
+including the APB read data and the receive, credit and watchdog settings.
 Nets are matched by name, except the clear strobe, kind and index and their
 decodes in the counter file, which stay inside their partitions so that
 each use of the kind and index is seen with the strobe that qualifies it.
+
+The proof was last run with ``make mutant-equiv ID=m004 JOBS=4`` on the
+design with the statistics block.
+The row's text has moved since it was drawn, and the script found it on
+line 846 of ``rtl/slb_csr.v`` instead of line 649.
+Every one of the 18,252 partitions was proved, in 19 minutes of wall-clock
+time with 4 jobs on a shared machine.
+Induction was allowed 5 steps and closed at 1 on all but two partitions,
+the global-headroom and buffer-total watermarks, which hold the clear
+registers and closed at 2.
+The 12 other partitions that hold the clear registers closed at 1.
 
 .. list-table:: Equivalence proofs
    :header-rows: 1
@@ -505,11 +519,48 @@ each use of the kind and index is seen with the strobe that qualifies it.
      - result
      - make target
    * - m004
-     - eqy, SAT temporal induction on each of 6,404 partitions
-     - at most 5 steps, the 14 partitions that hold the clear registers
-       close at 1 or 2
-     - equivalent, all 6,404 partitions proved
+     - eqy, SAT temporal induction on each of 18,252 partitions
+     - at most 5 steps, every partition closed at 1 or 2
+     - equivalent, all 18,252 partitions proved
      - ``make mutant-equiv ID=m004``
+
+Two faults that are not equivalent were run through the same flow as
+negative controls, to show that the harness and matching rules expose a
+misused clear register.
+Each was added as a row to the mutant table of its own copy of the
+repository and run there with ``make mutant-equiv JOBS=2``, and neither is
+kept in the project's table.
+
+.. list-table:: Negative controls for m004
+   :header-rows: 1
+
+   * - change on ``rtl/slb_csr.v``
+     - effect
+     - result
+   * - ``if (wr_wm_clear) begin`` to ``if (!wr_wm_clear) begin``
+     - a clear uses the kind and index of the last write that was not a
+       clear
+     - not proved, 18,238 of 18,252 partitions proved, the 14 that hold
+       the clear registers undecided after 5 steps
+   * - ``wm_clr_valid_q <= wr_wm_clear;`` to
+       ``wm_clr_valid_q <= wr_fire;``
+     - every completed APB write clears a watermark
+     - not proved, 18,238 of 18,252 partitions proved, the 14 that hold
+       the clear registers undecided after 5 steps
+
+The two control runs took 35 minutes each, side by side.
+
+Note that the SAT strategy of eqy reports a difference in these 14
+partitions as undecided and never as a failing trace.
+Its initial-state options contradict each other on the registers inside a
+partition, so the base case holds for want of any initial state and only the
+induction step decides.
+The first clocks after the initial state are therefore not checked by eqy.
+Row m004 leaves the reset values of the clear registers unchanged, so the
+two designs agree in those clocks.
+A bounded check from reset over 6 clocks, run by hand with the ``sat``
+command of Yosys on the partition of the PG 0 clear, found no difference
+for m004 and a failing trace for each control.
 
 Incast test
 -----------
