@@ -684,8 +684,9 @@ The watchdog recovers a traffic class that the link partner keeps paused
 while its queue holds cells.
 It counts on a coarse tick.
 A tick counter k, zero after reset, gives a tick at every clock with k = 0
-and ``ready`` high, and then loads max(WD_TICK, 1) - 1; at other clocks it
-counts down by one.
+and ``ready`` high, and then loads max(WD_TICK, 1) - 1.
+At other clocks with ``ready`` high it counts down by one, and while
+``ready`` is low it holds.
 
 Each queue *q* of port *p* has a watch count *n* and a recovery count *m*,
 both zero after reset.
@@ -944,8 +945,9 @@ An event at clock *e* counts from clock *e* + 2, so a read whose first access
 clock is *c* returns the events at clocks up to *c* - 2.
 Several events of one clock on one counter all count.
 A statistic is read and write: a write at clock *w* loads the bytes that
-``pstrb`` selects, keeps the others, and the statistic then adds the events
-at clocks from *w* - 1 on.
+``pstrb`` selects, keeps the others as a read with first access clock *w*
+would return them, and the statistic then adds the events at clocks from
+*w* - 1 on.
 A write of one to STAT_CLEAR at *w* clears every statistic in the same way.
 A frame counts at the clock at which it acts.
 

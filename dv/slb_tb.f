@@ -67,5 +67,6 @@ dv/checkers/slb_cnt_checker.sv
 dv/checkers/slb_pfctx_checker.sv
 dv/checkers/slb_port_checker.sv
 dv/checkers/slb_pfcrx_checker.sv
+dv/checkers/slb_egr_checker.sv
 dv/checkers/slb_binds.sv
 dv/slb_tb.sv

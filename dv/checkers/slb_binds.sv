@@ -80,12 +80,15 @@ bind slb_top slb_port_checker #(
   .pslverr(pslverr)
 );
 
-bind slb_pfcrx slb_pfcrx_checker #(
+// the timer registers are reached inside the parser, and the block's own
+// reset keeps the checker off before the synchronized reset has acted
+bind slb_top slb_pfcrx_checker #(
   .NUM_PORTS(NUM_PORTS),
   .NUM_PRIOS(NUM_PRIOS)
 ) u_pfcrx_checker (
   .clk(clk),
   .rst_n(rst_n),
+  .rst_sync_n(rst_sync_n),
   .ready(ready),
   .rx_tvalid(rx_tvalid),
   .rx_tready(rx_tready),
@@ -97,13 +100,50 @@ bind slb_pfcrx slb_pfcrx_checker #(
   .cfg_rx_mode(cfg_rx_mode),
   .tick_yield(tick_yield),
   .tick_phase(tick_phase),
-  .paused(paused),
-  .evt_valid(evt_valid),
-  .evt_port(evt_port),
-  .evt_reason(evt_reason),
-  .evt_pause(evt_pause),
-  .timer_load(pfcrx_load_f2),
-  .timer_run(pfcrx_run_f3),
-  .timer_count(pfcrx_count_f3),
-  .timer_start_phase(pfcrx_start_phase_f3)
+  .paused(pfcrx_paused),
+  .evt_valid(pfcrx_evt_valid),
+  .evt_port(pfcrx_evt_port),
+  .evt_reason(pfcrx_evt_reason),
+  .evt_pause(pfcrx_evt_pause),
+  .timer_load(u_pfcrx.pfcrx_load_f2),
+  .timer_run(u_pfcrx.pfcrx_run_f3),
+  .timer_count(u_pfcrx.pfcrx_count_f3),
+  .timer_start_phase(u_pfcrx.pfcrx_start_phase_f3)
+);
+
+// the block's own reset keeps the checker off before the synchronized reset has acted
+bind slb_top slb_egr_checker #(
+  .NUM_PORTS(NUM_PORTS),
+  .NUM_PRIOS(NUM_PRIOS)
+) u_egr_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .rst_sync_n(rst_sync_n),
+  .ready(ready),
+  .rel_req_valid(rel_req_valid),
+  .rel_req_eg_port(rel_req_eg_port),
+  .rel_req_tc(rel_req_tc),
+  .rel_req_cells(rel_req_cells),
+  .rel_req_discard(rel_req_discard),
+  .crd_ret_valid(crd_ret_valid),
+  .crd_ret_port(crd_ret_port),
+  .crd_ret_tc(crd_ret_tc),
+  .crd_ret_cells(crd_ret_cells),
+  .rx_paused(pfcrx_paused),
+  .cnt_q_depth(cnt_q_depth),
+  .cfg_port_en(cfg_port_en),
+  .cfg_crd_rsv_size(cfg_crd_rsv_size),
+  .cfg_crd_shr_size(cfg_crd_shr_size),
+  .cfg_elig_rsv_thr(cfg_elig_rsv_thr),
+  .cfg_elig_shr_thr(cfg_elig_shr_thr),
+  .cfg_wd_en(cfg_wd_en),
+  .cfg_wd_drop(cfg_wd_drop),
+  .eligible(egr_eligible),
+  .flush(egr_flush),
+  .evt_crd_err(egr_evt_crd_err),
+  .evt_storm(egr_evt_storm),
+  .rsv_used(egr_rsv_used),
+  .borrow(egr_borrow),
+  .shr_used(egr_shr_used),
+  .recover(egr_recover)
 );
