@@ -744,8 +744,8 @@ previous clock rather than with ``$past``, because in Verilator ``$past`` of
 the timer count returned its value of two clocks before.
 Rules that also hold in reset start at the second clock edge, because the
 first edge samples the block before its asynchronous reset has acted.
-A failed property stops Verilator and makes the second simulator exit with an error, so the
-test fails in either simulator.
+A failed property stops Verilator and makes the second simulator exit with
+an error, so the test fails in either simulator.
 
 .. list-table::
    :header-rows: 1
