@@ -16,8 +16,8 @@ SYNTH_DIR = $(BUILD)/synth$(if $(filter-out $(TOP),$(UNIT)),/$(UNIT))
 
 include tools/tools.mk
 
-# compiler cache shared by the test build and the mutant copies
-# Paths are taken relative to the work tree, so a copy in another folder hits
+# compiler cache of the test build
+# Paths are taken relative to the work tree, so a clone in another folder hits
 # the objects of the files that its change does not reach.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
@@ -35,9 +35,6 @@ VL_OPT ?= -O1
 VL_OPT_SLOW := -O0
 vl_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(1)
 VL_FLAGS := $(VL_COMMON) -j $(JOBS) $(call vl_opt,$(VL_OPT))
-
-# mutants share the objects of the test build
-MUTANT_OPT ?= $(VL_OPT)
 
 VL_DIR := $(BUILD)/verilator
 VL_BUILD = verilator $(VL_FLAGS) -Mdir $(VL_DIR)
@@ -95,7 +92,7 @@ synth: filelist
 	@$(SYNTH_REPORT) > $(SYNTH_DIR)/report.txt; status=$$?; cat $(SYNTH_DIR)/report.txt; exit $$status
 
 mutants: filelist
-	@VL_FLAGS='$(VL_COMMON) $(call vl_opt,$(MUTANT_OPT))' JOBS=$(JOBS) MUTANT_OUT=$(BUILD)/mutants \
+	@MUTANT_BUILD='$(SIM2_BUILD)' MUTANT_RUN='$(SIM2_RUN)' JOBS=$(JOBS) MUTANT_OUT=$(BUILD)/mutants \
 	  dv/mutants/run.sh $(if $(ID),$(ID),--listed)
 
 # make mutant-equiv ID=m004 proves one mutant equivalent to the design

@@ -128,6 +128,7 @@ module slb_tb;
       $finish;
     end else begin
       if ($value$plusargs("MAX_CLOCKS=%d", max_clocks)) test.max_clocks = max_clocks;
+      $display("TEST START %s seed=%0d", test_name, seed);
       test.run();
     end
   end

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: run.sh ID...      run these rows of dv/mutants/table.tsv
 #        run.sh --listed   run the rows of the units in dv/mutants/units.txt
-# VL_FLAGS holds the Verilator build options of the testbench (from the Makefile).
+# MUTANT_BUILD checks that a copy compiles and MUTANT_RUN runs one test in it,
+# reading TEST and SEED (both from the Makefile).
 set -u
 cd "$(dirname "$0")/../.." || exit 2
 root=$PWD
@@ -9,16 +10,16 @@ root=$PWD
 table=dv/mutants/table.tsv
 units=dv/mutants/units.txt
 out=${MUTANT_OUT:-build/mutants}
-tb_top=${TB_TOP:-slb_tb}
 limit=${MUTANT_TIMEOUT:-1200}
-build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
+build_limit=${MUTANT_BUILD_TIMEOUT:-600}
 jobs=${JOBS:-2}
-build_jobs=${MUTANT_BUILD_JOBS:-2}
 
-if [ -z "${VL_FLAGS:-}" ]; then
-  echo "mutants: VL_FLAGS is not set (run through make mutants)"
-  exit 2
-fi
+for var in MUTANT_BUILD MUTANT_RUN; do
+  if [ -z "${!var:-}" ]; then
+    echo "mutants: $var is not set (run through make mutants)"
+    exit 2
+  fi
+done
 if [ ! -f "$table" ]; then
   echo "mutants: $table is missing"
   exit 1
@@ -41,17 +42,23 @@ make_copy() {
 }
 
 build_copy() {
-  (cd "$1" && timeout "$build_limit" verilator $VL_FLAGS -j "$build_jobs" -Mdir obj) > "$1/build.log" 2>&1
+  (cd "$1" && timeout "$build_limit" bash -c "$MUTANT_BUILD") > "$1/build.log" 2>&1
 }
 
-# exit 0 only on a clean pass of the test
+# 0 on a clean pass, 1 on a failure of the started test, 124 on a time-out
+# and 125 when the simulation never reached the test
+# The simulator compiles and runs in one command, so a failure before the
+# test printed its first line is no kill.
 run_test() {
   local dir=$1 test=$2 seed=$3 log=$4 status
-  (cd "$dir" && timeout "$limit" "obj/V$tb_top" +verilator+rand+reset+2 +verilator+seed+$((seed + 1)) \
-    +TEST="$test" +SEED="$seed") > "$log" 2>&1
+  (cd "$dir" && TEST=$test SEED=$seed timeout "$limit" bash -c "$MUTANT_RUN") > "$log" 2>&1
   status=$?
   [ $status -eq 124 ] && return 124
-  [ $status -eq 0 ] && ! grep -q "TEST FAILED" "$log" && grep -qE "TEST PASSED $test seed=$seed( |$)" "$log"
+  if [ $status -eq 0 ] && ! grep -q "TEST FAILED" "$log" && grep -qE "TEST PASSED $test seed=$seed( |$)" "$log"; then
+    return 0
+  fi
+  grep -qE "^TEST START $test seed=$seed( |$)" "$log" && return 1
+  return 125
 }
 
 seed_of() {
@@ -103,6 +110,8 @@ run_one() {
   status=$?
   if [ $status -eq 124 ]; then
     result "timeout, not a kill"
+  elif [ $status -eq 125 ]; then
+    result "simulation did not start, not decided"
   elif [ $status -ne 0 ]; then
     result "killed"
   else
@@ -120,7 +129,7 @@ ref_test() {
   fi
 }
 export -f run_one field locate apply_row make_copy build_copy run_test seed_of ref_test
-export root table out tb_top limit build_limit build_jobs VL_FLAGS
+export root table out limit build_limit MUTANT_BUILD MUTANT_RUN
 
 if [ "${1:-}" = "--listed" ]; then
   if [ ! -f "$units" ]; then
@@ -150,9 +159,7 @@ if [ ${#ids[@]} -eq 0 ]; then
 fi
 
 # unmutated copy first
-# Its objects fill the compiler cache before the mutant builds start, so each
-# of those recompiles only the files that its changed line reaches. Its test
-# runs show that every catching test passes without the fault.
+# Its test runs show that every catching test passes without the fault.
 rm -rf "$out/ref"
 make_copy "$out/ref"
 if ! build_copy "$out/ref"; then
