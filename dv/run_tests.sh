@@ -98,18 +98,22 @@ run_one() {
 export -f run_one
 export out limit VL_RUN SIM2_RUN
 
-# second simulator first, while the build runs
+# both simulators side by side
+# The second simulator needs no build, so its runs start at once, at a lower
+# priority, because the Verilator build and the long Verilator runs that
+# follow it decide the wall-clock time. Verilator runs go in list order, and
+# the list puts its longest runs first.
 for row in "${rows[@]}"; do
   read -r name seed flag <<< "$row"
   echo "$SIM2_NAME $name $seed"
-done | xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"'
+done | nice -n 10 xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"' &
+sim2_pid=$!
 
-# then Verilator, longest first by the second simulator's times, so that no
-# long test starts last
 for row in "${rows[@]}"; do
   read -r name seed flag <<< "$row"
-  echo "$(cat "$out/${name}_${seed}.$SIM2_NAME.seconds" 2>/dev/null || echo 0) verilator $name $seed"
-done | sort -s -k1,1 -rn | cut -d' ' -f2- | xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"'
+  echo "verilator $name $seed"
+done | xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"'
+wait "$sim2_pid"
 wait "$build_pid"
 if [ "$(cat "$out/verilator_build.done" 2>/dev/null)" != 1 ]; then
   echo "verilator build failed, see $out/verilator_build.log"
