@@ -9,6 +9,9 @@ JOBS ?= 2
 SMALL_PORTS := 2
 SMALL_PRIOS := 2
 
+# make test SIMS=second runs the second simulator alone
+SIMS ?= both
+
 # make synth UNIT=slb_adm synthesizes one unit alone under the same constraints
 UNIT ?= $(TOP)
 SYNTH_TOP := $(UNIT)
@@ -79,7 +82,7 @@ lint-slang-small: filelist
 test: filelist
 	@mkdir -p $(BUILD)
 	@VL_BUILD='$(VL_BUILD)' VL_RUN='$(VL_RUN)' SIM2_NAME='$(SIM2_NAME)' SIM2_RUN='$(SIM2_RUN)' \
-	  JOBS=$(JOBS) TEST_OUT=$(BUILD)/tests dv/run_tests.sh $(if $(TEST),$(TEST) $(SEED))
+	  SIMS=$(SIMS) JOBS=$(JOBS) TEST_OUT=$(BUILD)/tests dv/run_tests.sh $(if $(TEST),$(TEST) $(SEED))
 
 elab: filelist
 	$(ELAB_RUN)

@@ -1,13 +1,20 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh [NAME SEED]
 # The Makefile passes the simulator commands in VL_BUILD, VL_RUN, SIM2_NAME
-# and SIM2_RUN; the run commands read TEST and SEED.
+# and SIM2_RUN; the run commands read TEST and SEED. SIMS=second runs the
+# second simulator alone, for quick runs while working; CI runs both.
 set -u
 
 list=${TEST_LIST:-dv/tests.list}
 out=${TEST_OUT:-build/tests}
 jobs=${JOBS:-2}
 limit=${TEST_TIMEOUT:-3600}
+sims=${SIMS:-both}
+case "$sims" in
+  both) sim_names=(verilator "$SIM2_NAME") ;;
+  second) sim_names=("$SIM2_NAME") ;;
+  *) echo "run_tests: SIMS is both or second, not $sims"; echo "0 passed, 1 failed"; exit 1 ;;
+esac
 mkdir -p "$out"
 rm -f "$out"/*.result "$out"/*.seconds
 
@@ -48,7 +55,7 @@ fi
 # It runs in the background, so the second simulator starts at once, and the
 # Verilator runs wait for it.
 rm -f "$out/verilator_build.done"
-(
+[ "$sims" = both ] && (
   if eval "$VL_BUILD" > "$out/verilator_build.log" 2>&1; then
     echo 1 > "$out/verilator_build.done"
   else
@@ -109,16 +116,18 @@ for row in "${rows[@]}"; do
 done | nice -n 10 xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"' &
 sim2_pid=$!
 
-for row in "${rows[@]}"; do
-  read -r name seed flag <<< "$row"
-  echo "verilator $name $seed"
-done | xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"'
-wait "$sim2_pid"
-wait "$build_pid"
-if [ "$(cat "$out/verilator_build.done" 2>/dev/null)" != 1 ]; then
-  echo "verilator build failed, see $out/verilator_build.log"
-  tail -n 20 "$out/verilator_build.log"
+if [ "$sims" = both ]; then
+  for row in "${rows[@]}"; do
+    read -r name seed flag <<< "$row"
+    echo "verilator $name $seed"
+  done | xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"'
+  wait "$build_pid"
+  if [ "$(cat "$out/verilator_build.done" 2>/dev/null)" != 1 ]; then
+    echo "verilator build failed, see $out/verilator_build.log"
+    tail -n 20 "$out/verilator_build.log"
+  fi
 fi
+wait "$sim2_pid"
 
 # summary in list order
 passed=0
@@ -126,7 +135,7 @@ failed=0
 known=0
 for row in "${rows[@]}"; do
   read -r name seed flag <<< "$row"
-  for sim in verilator "$SIM2_NAME"; do
+  for sim in "${sim_names[@]}"; do
     result=$(cat "$out/${name}_${seed}.${sim}.result" 2>/dev/null || echo "no result")
     log="$out/${name}_${seed}.${sim}.log"
     if [ "$result" = ok ]; then
