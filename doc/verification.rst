@@ -442,10 +442,12 @@ Regression runs
 ---------------
 
 ``make test`` builds the testbench once for Verilator and runs every line of
-the test list in both simulators, ``JOBS`` runs at a time.
+the test list in both simulators, ``JOBS`` runs of each at a time.
 The second simulator compiles each test itself, so its runs start at once
-while the Verilator model builds, and the Verilator runs follow, the
-longest first by the other simulator's times.
+while the Verilator model builds, one thread a run and at a lower priority.
+The Verilator runs follow the build in list order, and the list puts the
+longest of them first.
+``make test SIMS=second`` runs the second simulator alone.
 The Verilator model is compiled at -O1, with run-once code at -O0, one
 object per generated file and through ccache when it is installed.
 A change of one RTL line then recompiles only the few files it reaches.
@@ -457,17 +459,16 @@ Planted faults
 
 ``dv/mutants/table.tsv`` holds the deliberate test bugs, one a row: file,
 line, old text, new text and the test that must catch it.
-``make mutants`` (``dv/mutants/run.sh``) first builds an unmutated copy of
-the design and runs each catching test on it.
-It then applies each row to its own copy of ``rtl/``, builds it with the
-same options as the regression, so that the compiler cache holds every
-unchanged object, and runs the row's test, ``JOBS`` rows at a time.
-A row that changes which variables the Verilator model keeps changes the
-header that every generated file includes, and then every object of that
-copy is compiled again.
+``make mutants`` (``dv/mutants/run.sh``) runs in the second simulator,
+which compiles a copy in seconds, so no copy needs a model build of its own.
+It first runs each catching test on an unmutated copy of the design.
+It then applies each row to its own copy of ``rtl/``, checks that the copy
+compiles, and runs the row's test, ``JOBS`` rows at a time.
+``.ci/run`` starts it beside the regression at a lower priority.
 
-A row is killed when its test fails, including by the cycle watchdog, and
-survives when the test passes.
+A row is killed when its test fails after it has started, including by
+the cycle watchdog, and survives when the test passes.
+A run that ends before the test prints its start line is not decided.
 When the row's text is no longer on its line but is on exactly one line of
 the file, the row runs there and the report gives the new line.
 When the text is on no line or on several, the row is reported as line gone.
