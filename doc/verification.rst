@@ -385,7 +385,10 @@ with assertions on.
        clock of f + 2 + T x 3072 / 625, 1250 or 5000 (computed by the test),
        and a time of zero must free the queue at f + 3; the post-check
        decodes every frame taken with Scapy and tshark and compares the
-       opcode, vector and times with the test's reading
+       opcode, vector and times with the test's reading; the test list runs
+       it as ``pfc_rx_storm_400g``, ``pfc_rx_storm_100g`` and
+       ``pfc_rx_storm_50g``, one speed each, side by side, because the full
+       pause at 50G alone takes 322,000 clocks
      - PFC receive, Quantum tick, DR-1, DR-9
    * - ``pfc_rx_directed``
      - a nonzero time on a disabled class, a time of zero acting two, one

@@ -8,8 +8,19 @@ class slb_pfc_rx_storm_test extends slb_egr_base_test;
   string special_keys[$];
   int storm_frames = 200;
 
+  // speeds run, one bit each for 400G, 100G and 50G
+  // The regression runs each speed as its own test, side by side, because the
+  // full pause at 50G alone is 322,000 clocks.
+  bit [2:0] speeds = 3'b111;
+
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
+    case (name)
+      "pfc_rx_storm_400g": speeds = 3'b001;
+      "pfc_rx_storm_100g": speeds = 3'b010;
+      "pfc_rx_storm_50g": speeds = 3'b100;
+      default: speeds = 3'b111;
+    endcase
     max_clocks = 700000;
   endfunction
 
@@ -122,9 +133,9 @@ class slb_pfc_rx_storm_test extends slb_egr_base_test;
     fork
       pause_tracker();
     join_none
-    one_speed(MODE_2X400G, 8);
-    one_speed(MODE_8X100G, 4);
-    one_speed(MODE_16X50G, 9);
+    if (speeds[0]) one_speed(MODE_2X400G, 8);
+    if (speeds[1]) one_speed(MODE_8X100G, 4);
+    if (speeds[2]) one_speed(MODE_16X50G, 9);
     set_speed_mode(MODE_16X50G);
   endtask
 
@@ -168,13 +179,13 @@ class slb_pfc_rx_storm_test extends slb_egr_base_test;
     write_capture();
     $display("%s: %0d frames taken, %0d accepted, %0d rejected, pause ends measured %p, worst %0d/%0d clock",
              name, frames_taken(), frames_tracked, rejected, measured, worst_error_num, worst_error_den);
-    check(frames_taken() >= 3 * storm_frames, "too few frames taken");
-    check(rejected > 20, "too few frames rejected by the port mode");
+    check(frames_taken() >= $countones(speeds) * storm_frames, "too few frames taken");
+    check(3 * rejected > 20 * $countones(speeds), "too few frames rejected");
     foreach (special_keys[i])
       check(measured_loads.exists(special_keys[i]), $sformatf("no pause end measured for load %s", special_keys[i]));
-    check(measured.exists("den 625") && measured["den 625"] > 100, "too few pause ends measured at 50G");
-    check(measured.exists("den 1250") && measured["den 1250"] > 100, "too few pause ends measured at 100G");
-    check(measured.exists("den 5000") && measured["den 5000"] > 50, "too few pause ends measured at 400G");
+    if (speeds[2]) check(measured.exists("den 625") && measured["den 625"] > 100, "too few pause ends measured at 50G");
+    if (speeds[1]) check(measured.exists("den 1250") && measured["den 1250"] > 100, "too few pause ends measured at 100G");
+    if (speeds[0]) check(measured.exists("den 5000") && measured["den 5000"] > 50, "too few pause ends measured at 400G");
     check(sb.checks_of("egr") > 0 && sb.errors_of("egr") == 0, "eligibility not checked every clock");
   endtask
 endclass

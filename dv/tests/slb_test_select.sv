@@ -113,7 +113,7 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_apb_map_test t = new(name, env, seed);
       test = t;
     end
-    "pfc_rx_storm": begin
+    "pfc_rx_storm", "pfc_rx_storm_400g", "pfc_rx_storm_100g", "pfc_rx_storm_50g": begin
       slb_pfc_rx_storm_test t = new(name, env, seed);
       test = t;
     end

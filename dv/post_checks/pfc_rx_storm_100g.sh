@@ -1,0 +1,1 @@
+pfc_rx_storm.sh
