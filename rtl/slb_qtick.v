@@ -30,29 +30,6 @@ module slb_qtick (
   localparam WHOLE_W = QPC_W - FRAC_W;
   localparam [YIELD_W-1:0] YIELD_MAX = {YIELD_W{1'b1}};
 
-  // carry out of a + b by a parallel prefix, because a plain add is mapped as
-  // a ripple chain and the yield is needed early
-  function carry_out;
-    input [FRAC_W-1:0] a;
-    input [FRAC_W-1:0] b;
-    reg [FRAC_W-1:0] generates;
-    reg [FRAC_W-1:0] passes;
-    integer span;
-    integer bit_index;
-    begin
-      generates = a & b;
-      passes = a | b;
-      for (span = 1; span < FRAC_W; span = span * 2) begin
-        for (bit_index = FRAC_W - 1; bit_index >= span; bit_index = bit_index - 1) begin
-          generates[bit_index] = generates[bit_index] |
-              (passes[bit_index] & generates[bit_index-span]);
-          passes[bit_index] = passes[bit_index] & passes[bit_index-span];
-        end
-      end
-      carry_out = generates[FRAC_W-1];
-    end
-  endfunction
-
   reg [FRAC_W-1:0] qtick_phase_t1;
   wire [NUM_RATES*QPC_W-1:0] qtick_qpc_t1;
   wire [NUM_RATES*YIELD_W-1:0] qtick_yield_t1;
@@ -66,13 +43,24 @@ module slb_qtick (
     for (rate = 0; rate < NUM_RATES; rate = rate + 1) begin : g_rate
       wire [QPC_W-1:0] qpc = qtick_qpc_t1[rate*QPC_W+:QPC_W];
       wire [WHOLE_W-1:0] whole = qpc[QPC_W-1:FRAC_W];
-      wire carry = carry_out(qtick_phase_t1, qpc[FRAC_W-1:0]);
+      wire [FRAC_W:0] frac_sum;
+      wire carry = frac_sum[FRAC_W];
+
+      // one bit wider, so the top bit is the carry into the whole part
+      slb_prefix_add #(
+        .WIDTH(FRAC_W + 1)
+      ) u_frac (
+        .a({1'b0, qtick_phase_t1}),
+        .b({1'b0, qpc[FRAC_W-1:0]}),
+        .carry_in(1'b0),
+        .sum(frac_sum)
+      );
 
       // a rate of 3.0 quanta or more can carry a fourth quantum that the
       // yield field cannot hold, so it is held at the field maximum
       assign qtick_yield_t1[rate*YIELD_W+:YIELD_W] =
           (whole == YIELD_MAX) ? YIELD_MAX : whole[YIELD_W-1:0] + {{(YIELD_W - 1) {1'b0}}, carry};
-      assign qtick_frac_t1[rate*FRAC_W+:FRAC_W] = qtick_phase_t1 + qpc[FRAC_W-1:0];
+      assign qtick_frac_t1[rate*FRAC_W+:FRAC_W] = frac_sum[FRAC_W-1:0];
     end
   endgenerate
 

@@ -80,8 +80,7 @@ module slb_sum (
     end
   endgenerate
 
-  // last two rows added by a parallel prefix, because a plain add is mapped as
-  // a ripple chain
+  // last two rows
   wire [WIDTH-1:0] left_row = row[NUM_LEVELS*ALL_W+:WIDTH];
   wire [WIDTH-1:0] right_row;
 
@@ -93,23 +92,13 @@ module slb_sum (
     end
   endgenerate
 
-  reg [WIDTH-1:0] generates;
-  reg [WIDTH-1:0] passes;
-  integer span;
-  integer bit_index;
-
-  always @* begin
-    generates = left_row & right_row;
-    passes = left_row ^ right_row;
-    for (span = 1; span < WIDTH; span = span * 2) begin
-      for (bit_index = WIDTH - 1; bit_index >= span; bit_index = bit_index - 1) begin
-        generates[bit_index] = generates[bit_index] |
-            (passes[bit_index] & generates[bit_index-span]);
-        passes[bit_index] = passes[bit_index] & passes[bit_index-span];
-      end
-    end
-  end
-
-  assign total = left_row ^ right_row ^ {generates[WIDTH-2:0], 1'b0};
+  slb_prefix_add #(
+    .WIDTH(WIDTH)
+  ) u_add (
+    .a(left_row),
+    .b(right_row),
+    .carry_in(1'b0),
+    .sum(total)
+  );
 
 endmodule

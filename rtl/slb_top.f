@@ -17,6 +17,7 @@ rtl/slb_lane_sum.v
 rtl/slb_adm_alpha.v
 rtl/slb_rel.v
 rtl/slb_sum.v
+rtl/slb_prefix_add.v
 rtl/slb_ecn.v
 rtl/slb_csa.v
 rtl/slb_cnt.v
