@@ -35,6 +35,7 @@ module slb_egr (
   parameter NUM_PORTS = 16;
   parameter NUM_PRIOS = 8;
   `include "slb_defs.vh"
+  `include "slb_egr_sums.vh"
 
   input wire clk;
   input wire rst_n;
@@ -81,50 +82,10 @@ module slb_egr (
   output wire [NUM_PORTS*CRD_W-1:0] shr_used;
   output wire [NUM_QUEUES-1:0] recover;
 
-  localparam RET_W = LEN_W + 2;
-  localparam CON_W = LEN_W;
-  localparam SUM_W = CRD_W + 3;
-  localparam [SUM_W-1:0] SUM_ONE = {{(SUM_W - 1) {1'b0}}, 1'b1};
   localparam LANE_W = CON_W + 2;
 
   localparam [31:0] PRIOS_WORD = NUM_PRIOS;
   localparam [QUEUE_W-1:0] PRIOS_QUEUE = PRIOS_WORD[QUEUE_W-1:0];
-
-  // a + b + carry_in with the carries from a parallel prefix, because synthesis builds a
-  // plain add as a ripple chain
-  function [SUM_W-1:0] add;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    input carry_in;
-    reg [SUM_W-1:0] half;
-    reg [SUM_W-1:0] carry_out;
-    reg [SUM_W-1:0] passes;
-    integer span;
-    integer index;
-    begin
-      half = a ^ b;
-      carry_out = a & b;
-      passes = half;
-      carry_out[0] = carry_out[0] | (half[0] & carry_in);
-      for (span = 1; span < SUM_W; span = span * 2) begin
-        for (index = SUM_W - 1; index >= span; index = index - 1) begin
-          carry_out[index] = carry_out[index] | (passes[index] & carry_out[index-span]);
-          passes[index] = passes[index] & passes[index-span];
-        end
-      end
-      add = half ^ {carry_out[SUM_W-2:0], carry_in};
-    end
-  endfunction
-
-  // three rows to two; the carry row leaves bit 0 free for the +1 of an inverted row
-  function [2*SUM_W-1:0] compress;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    input [SUM_W-1:0] c;
-    begin
-      compress = {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
-    end
-  endfunction
 
   // eight rows to two in four levels
   function [2*SUM_W-1:0] compress_eight;
@@ -144,67 +105,42 @@ module slb_egr (
     end
   endfunction
 
-  function [SUM_W-1:0] widen;
-    input [CRD_W-1:0] value;
-    begin
-      widen = {{(SUM_W - CRD_W) {1'b0}}, value};
-    end
-  endfunction
-
-  // a - w0 - w1 - w2 < 0 on the narrow sums of one clock of lanes
-  function below_spill;
+  // a - w0 - w1 - w2 as two rows on the narrow sums of one clock of lanes
+  function [2*LANE_W-1:0] minus_spill;
     input [LANE_W-1:0] a;
     input [NUM_LANES*CON_W-1:0] spill;
     reg [2*LANE_W-1:0] first;
     reg [2*LANE_W-1:0] second;
-    reg [LANE_W-1:0] half;
-    reg [LANE_W-1:0] carry_out;
-    reg [LANE_W-1:0] passes;
-    integer span;
-    integer index;
     begin
       first = {((a & ~lane_row(spill, 0)) | (a & ~lane_row(spill, 1)) |
           (~lane_row(spill, 0) & ~lane_row(spill, 1))) << 1,
           a ^ ~lane_row(spill, 0) ^ ~lane_row(spill, 1)};
       first[LANE_W] = 1'b1;
 
-      // the inverted rows take +1 each, two in free carry bits and one as the carry in
+      // the inverted rows take +1 each, two in free carry bits and one as the carry in of
+      // the add that follows
       second = {((first[0+:LANE_W] & first[LANE_W+:LANE_W]) |
           (first[0+:LANE_W] & ~lane_row(spill, 2)) |
           (first[LANE_W+:LANE_W] & ~lane_row(spill, 2))) << 1,
           first[0+:LANE_W] ^ first[LANE_W+:LANE_W] ^ ~lane_row(spill, 2)};
       second[LANE_W] = 1'b1;
-      half = second[0+:LANE_W] ^ second[LANE_W+:LANE_W];
-      carry_out = second[0+:LANE_W] & second[LANE_W+:LANE_W];
-      passes = half;
-      carry_out[0] = carry_out[0] | half[0];
-      for (span = 1; span < LANE_W; span = span * 2) begin
-        for (index = LANE_W - 1; index >= span; index = index - 1) begin
-          carry_out[index] = carry_out[index] | (passes[index] & carry_out[index-span]);
-          passes[index] = passes[index] & passes[index-span];
-        end
-      end
-      below_spill = half[LANE_W-1] ^ carry_out[LANE_W-2];
+      minus_spill = second;
     end
   endfunction
 
-  // a - w0 - w1 - w2 < 0 with a as two wide rows
-  function below_spill_rows;
+  // a - w0 - w1 - w2 as two rows, with a as two wide rows
+  function [2*SUM_W-1:0] minus_spill_rows;
     input [2*SUM_W-1:0] a;
     input [NUM_LANES*CON_W-1:0] spill;
     reg [2*SUM_W-1:0] lanes;
     reg [2*SUM_W-1:0] first;
-    reg [2*SUM_W-1:0] second;
-    reg [SUM_W-1:0] total;
     begin
       lanes = compress(~{{(SUM_W - CON_W) {1'b0}}, spill[0+:CON_W]},
           ~{{(SUM_W - CON_W) {1'b0}}, spill[CON_W+:CON_W]},
           ~{{(SUM_W - CON_W) {1'b0}}, spill[2*CON_W+:CON_W]});
       first = compress(a[0+:SUM_W], a[SUM_W+:SUM_W] | SUM_ONE, lanes[0+:SUM_W]);
-      second = compress(first[0+:SUM_W], first[SUM_W+:SUM_W] | SUM_ONE,
+      minus_spill_rows = compress(first[0+:SUM_W], first[SUM_W+:SUM_W] | SUM_ONE,
           lanes[SUM_W+:SUM_W] | SUM_ONE);
-      total = add(second[0+:SUM_W], second[SUM_W+:SUM_W], 1'b0);
-      below_spill_rows = total[SUM_W-1];
     end
   endfunction
 
@@ -308,7 +244,15 @@ module slb_egr (
 
       assign ret_rows = compress(ret_lanes[0+:SUM_W], ret_lanes[SUM_W+:SUM_W],
           ret_lanes[2*SUM_W+:SUM_W]);
-      assign ret_sum = add(ret_rows[0+:SUM_W], ret_rows[SUM_W+:SUM_W], 1'b0);
+
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_ret_sum (
+        .a(ret_rows[0+:SUM_W]),
+        .b(ret_rows[SUM_W+:SUM_W]),
+        .carry_in(1'b0),
+        .sum(ret_sum)
+      );
 
       slb_egr_queue #(
         .NUM_PORTS(NUM_PORTS),
@@ -365,7 +309,16 @@ module slb_egr (
           {{(SUM_W - CON_W) {1'b0}}, kept_lanes[CON_W+:CON_W]});
       assign used_rows_b = compress(used_rows_a[0+:SUM_W], used_rows_a[SUM_W+:SUM_W],
           {{(SUM_W - CON_W) {1'b0}}, kept_lanes[2*CON_W+:CON_W]});
-      assign used_sum = add(used_rows_b[0+:SUM_W], used_rows_b[SUM_W+:SUM_W], 1'b0);
+
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_used_sum (
+        .a(used_rows_b[0+:SUM_W]),
+        .b(used_rows_b[SUM_W+:SUM_W]),
+        .carry_in(1'b0),
+        .sum(used_sum)
+      );
+
       assign egr_shr_used_g1[port*CRD_W+:CRD_W] = egr_shr_over_g1[port] ?
           egr_shr_size_g1[port*CRD_W+:CRD_W] : used_sum[CRD_W-1:0];
 
@@ -396,7 +349,16 @@ module slb_egr (
 
       assign left_rows = compress(widen(egr_shr_used_g1[port*CRD_W+:CRD_W]),
           ~repaid_sum[0+:SUM_W], ~repaid_sum[SUM_W+:SUM_W]);
-      assign left_sum = add(left_rows[0+:SUM_W], left_rows[SUM_W+:SUM_W] | SUM_ONE, 1'b1);
+
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_left_sum (
+        .a(left_rows[0+:SUM_W]),
+        .b(left_rows[SUM_W+:SUM_W] | SUM_ONE),
+        .carry_in(1'b1),
+        .sum(left_sum)
+      );
+
       assign base = left_sum[SUM_W-1] ? {CRD_W{1'b0}} : left_sum[CRD_W-1:0];
 
       // S - base - W < 0 is tested as S - W < 0 or S - U_s + X - W < 0, and the same less
@@ -409,21 +371,89 @@ module slb_egr (
       wire [2*SUM_W-1:0] free_x_rows;
       wire [2*SUM_W-1:0] free_thr_x_rows;
 
-      assign size_less_thr = add(shr_size, ~shr_thr, 1'b1);
-      assign free = add(shr_size, ~widen(egr_shr_used_g1[port*CRD_W+:CRD_W]), 1'b1);
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_size_less_thr (
+        .a(shr_size),
+        .b(~shr_thr),
+        .carry_in(1'b1),
+        .sum(size_less_thr)
+      );
+
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_free (
+        .a(shr_size),
+        .b(~widen(egr_shr_used_g1[port*CRD_W+:CRD_W])),
+        .carry_in(1'b1),
+        .sum(free)
+      );
+
       assign free_thr_rows = compress(shr_size, ~shr_thr,
           ~widen(egr_shr_used_g1[port*CRD_W+:CRD_W]));
-      assign free_thr = add(free_thr_rows[0+:SUM_W], free_thr_rows[SUM_W+:SUM_W] | SUM_ONE, 1'b1);
+
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_free_thr (
+        .a(free_thr_rows[0+:SUM_W]),
+        .b(free_thr_rows[SUM_W+:SUM_W] | SUM_ONE),
+        .carry_in(1'b1),
+        .sum(free_thr)
+      );
+
       assign free_x_rows = compress(free, repaid_sum[0+:SUM_W], repaid_sum[SUM_W+:SUM_W]);
       assign free_thr_x_rows = compress(free_thr, repaid_sum[0+:SUM_W], repaid_sum[SUM_W+:SUM_W]);
 
+      // each test is the sign of a - w0 - w1 - w2, on a clipped room and on the full rows
+      wire [2*LANE_W-1:0] over_narrow_rows = minus_spill(clip(shr_size), spill_lanes);
+      wire [2*SUM_W-1:0] over_wide_rows = minus_spill_rows(free_x_rows, spill_lanes);
+      wire [2*LANE_W-1:0] short_narrow_rows = minus_spill(clip(size_less_thr), spill_lanes);
+      wire [2*SUM_W-1:0] short_wide_rows = minus_spill_rows(free_thr_x_rows, spill_lanes);
+      wire [LANE_W-1:0] over_narrow_sum;
+      wire [SUM_W-1:0] over_wide_sum;
+      wire [LANE_W-1:0] short_narrow_sum;
+      wire [SUM_W-1:0] short_wide_sum;
       wire over;
       wire short;
 
-      assign over = below_spill(clip(shr_size), spill_lanes) ||
-          below_spill_rows(free_x_rows, spill_lanes);
-      assign short = below_spill(clip(size_less_thr), spill_lanes) ||
-          below_spill_rows(free_thr_x_rows, spill_lanes);
+      slb_prefix_add #(
+        .WIDTH(LANE_W)
+      ) u_over_narrow_sum (
+        .a(over_narrow_rows[0+:LANE_W]),
+        .b(over_narrow_rows[LANE_W+:LANE_W]),
+        .carry_in(1'b1),
+        .sum(over_narrow_sum)
+      );
+
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_over_wide_sum (
+        .a(over_wide_rows[0+:SUM_W]),
+        .b(over_wide_rows[SUM_W+:SUM_W]),
+        .carry_in(1'b0),
+        .sum(over_wide_sum)
+      );
+
+      slb_prefix_add #(
+        .WIDTH(LANE_W)
+      ) u_short_narrow_sum (
+        .a(short_narrow_rows[0+:LANE_W]),
+        .b(short_narrow_rows[LANE_W+:LANE_W]),
+        .carry_in(1'b1),
+        .sum(short_narrow_sum)
+      );
+
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_short_wide_sum (
+        .a(short_wide_rows[0+:SUM_W]),
+        .b(short_wide_rows[SUM_W+:SUM_W]),
+        .carry_in(1'b0),
+        .sum(short_wide_sum)
+      );
+
+      assign over = over_narrow_sum[LANE_W-1] || over_wide_sum[SUM_W-1];
+      assign short = short_narrow_sum[LANE_W-1] || short_wide_sum[SUM_W-1];
 
       assign egr_shr_ok_g1[port] = cfg_elig_shr_thr == {CRD_W{1'b0}} || !short;
       assign egr_error_g1[port] = cfg_port_en[port] &&

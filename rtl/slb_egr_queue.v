@@ -18,14 +18,7 @@ module slb_egr_queue (
   parameter NUM_PORTS = 16;
   parameter NUM_PRIOS = 8;
   `include "slb_defs.vh"
-
-  // three returns of 255 cells, three consumptions of 63 cells
-  localparam RET_W = LEN_W + 2;
-  localparam CON_W = LEN_W;
-
-  // signed sums of credits, thresholds and one clock of lanes
-  localparam SUM_W = CRD_W + 3;
-  localparam [SUM_W-1:0] SUM_ONE = {{(SUM_W - 1) {1'b0}}, 1'b1};
+  `include "slb_egr_sums.vh"
 
   input wire clk;
   input wire rst_n;
@@ -55,50 +48,6 @@ module slb_egr_queue (
   output wire [CRD_W-1:0] rsv_used;
   output wire [CRD_W-1:0] borrow;
 
-  // a + b + carry_in with the carries from a parallel prefix, because synthesis builds a
-  // plain add as a ripple chain. A subtraction adds the inverted row, and the carry row of
-  // a compression has bit 0 free to take the +1 of another inverted row.
-  function [SUM_W-1:0] add;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    input carry_in;
-    reg [SUM_W-1:0] half;
-    reg [SUM_W-1:0] carry_out;
-    reg [SUM_W-1:0] passes;
-    integer span;
-    integer index;
-    begin
-      half = a ^ b;
-      carry_out = a & b;
-      passes = half;
-      carry_out[0] = carry_out[0] | (half[0] & carry_in);
-      for (span = 1; span < SUM_W; span = span * 2) begin
-        for (index = SUM_W - 1; index >= span; index = index - 1) begin
-          carry_out[index] = carry_out[index] | (passes[index] & carry_out[index-span]);
-          passes[index] = passes[index] & passes[index-span];
-        end
-      end
-      add = half ^ {carry_out[SUM_W-2:0], carry_in};
-    end
-  endfunction
-
-  // three rows to two
-  function [2*SUM_W-1:0] compress;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    input [SUM_W-1:0] c;
-    begin
-      compress = {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
-    end
-  endfunction
-
-  function [SUM_W-1:0] widen;
-    input [CRD_W-1:0] value;
-    begin
-      widen = {{(SUM_W - CRD_W) {1'b0}}, value};
-    end
-  endfunction
-
   reg [CRD_W-1:0] rsv_used_g1;
   reg [CRD_W-1:0] borrow_g1;
   reg [RET_W-1:0] ret_g1;
@@ -113,9 +62,27 @@ module slb_egr_queue (
   wire [CRD_W-1:0] borrow_left_g1;
 
   assign ret_wide_g1 = {{(SUM_W - RET_W) {1'b0}}, ret_g1};
-  assign borrow_less_g1 = add(widen(borrow_g1), ~ret_wide_g1, 1'b1);
+
+  slb_prefix_add #(
+    .WIDTH(SUM_W)
+  ) u_borrow_less (
+    .a(widen(borrow_g1)),
+    .b(~ret_wide_g1),
+    .carry_in(1'b1),
+    .sum(borrow_less_g1)
+  );
+
   assign held_rows_g1 = compress(widen(rsv_used_g1), widen(borrow_g1), ~ret_wide_g1);
-  assign held_g1 = add(held_rows_g1[SUM_W-1:0], held_rows_g1[2*SUM_W-1:SUM_W], 1'b1);
+
+  slb_prefix_add #(
+    .WIDTH(SUM_W)
+  ) u_held (
+    .a(held_rows_g1[SUM_W-1:0]),
+    .b(held_rows_g1[2*SUM_W-1:SUM_W]),
+    .carry_in(1'b1),
+    .sum(held_g1)
+  );
+
   assign covered_g1 = !borrow_less_g1[SUM_W-1];
   assign uflow = held_g1[SUM_W-1];
   assign rsv_left_g1 = covered_g1 ? rsv_used_g1 : (uflow ? {CRD_W{1'b0}} : held_g1[CRD_W-1:0]);
@@ -129,7 +96,15 @@ module slb_egr_queue (
   wire rsv_over_g1;
   wire [CON_W-1:0] avail_g1;
 
-  assign rsv_room_g1 = add(widen(rsv_size), ~widen(rsv_left_g1), 1'b1);
+  slb_prefix_add #(
+    .WIDTH(SUM_W)
+  ) u_rsv_room (
+    .a(widen(rsv_size)),
+    .b(~widen(rsv_left_g1)),
+    .carry_in(1'b1),
+    .sum(rsv_room_g1)
+  );
+
   assign rsv_over_g1 = rsv_room_g1[SUM_W-1];
   assign avail_g1 = rsv_over_g1 ? {CON_W{1'b0}} :
       ((|rsv_room_g1[SUM_W-2:CON_W]) ? {CON_W{1'b1}} : rsv_room_g1[CON_W-1:0]);
@@ -154,7 +129,16 @@ module slb_egr_queue (
 
   assign over_rows_g1 = compress(con_rows_g1[SUM_W-1:0], con_rows_g1[2*SUM_W-1:SUM_W],
       ~{{(SUM_W - CON_W) {1'b0}}, avail_g1});
-  assign over_g1 = add(over_rows_g1[SUM_W-1:0], over_rows_g1[2*SUM_W-1:SUM_W], 1'b1);
+
+  slb_prefix_add #(
+    .WIDTH(SUM_W)
+  ) u_over (
+    .a(over_rows_g1[SUM_W-1:0]),
+    .b(over_rows_g1[2*SUM_W-1:SUM_W]),
+    .carry_in(1'b1),
+    .sum(over_g1)
+  );
+
   assign con_fits_g1 = over_g1[SUM_W-1];
   assign spill_g1 = con_fits_g1 ? {CON_W{1'b0}} : over_g1[CON_W-1:0];
 
@@ -174,7 +158,16 @@ module slb_egr_queue (
 
   assign rsv_rows_g1 = compress(con_rows_g1[SUM_W-1:0], con_rows_g1[2*SUM_W-1:SUM_W],
       widen(rsv_left_g1));
-  assign rsv_sum_g1 = add(rsv_rows_g1[SUM_W-1:0], rsv_rows_g1[2*SUM_W-1:SUM_W], 1'b0);
+
+  slb_prefix_add #(
+    .WIDTH(SUM_W)
+  ) u_rsv_sum (
+    .a(rsv_rows_g1[SUM_W-1:0]),
+    .b(rsv_rows_g1[2*SUM_W-1:SUM_W]),
+    .carry_in(1'b0),
+    .sum(rsv_sum_g1)
+  );
+
   assign rsv_next_g1 = con_fits_g1 ? rsv_sum_g1[CRD_W-1:0] :
       (rsv_over_g1 ? rsv_left_g1 : rsv_size);
 
@@ -197,16 +190,39 @@ module slb_egr_queue (
       con_rows_g1[SUM_W-1:0]);
   assign borrow_rows_b_g1 = compress(borrow_rows_a_g1[SUM_W-1:0],
       borrow_rows_a_g1[2*SUM_W-1:SUM_W] | SUM_ONE, con_rows_g1[2*SUM_W-1:SUM_W]);
-  assign borrow_sum_g1 = add(borrow_rows_b_g1[SUM_W-1:0], borrow_rows_b_g1[2*SUM_W-1:SUM_W],
-      1'b0);
 
-  assign slack_g1 = add(widen(shr_size), ~widen(borrow_left_g1), 1'b1);
+  slb_prefix_add #(
+    .WIDTH(SUM_W)
+  ) u_borrow_sum (
+    .a(borrow_rows_b_g1[SUM_W-1:0]),
+    .b(borrow_rows_b_g1[2*SUM_W-1:SUM_W]),
+    .carry_in(1'b0),
+    .sum(borrow_sum_g1)
+  );
+
+  slb_prefix_add #(
+    .WIDTH(SUM_W)
+  ) u_slack (
+    .a(widen(shr_size)),
+    .b(~widen(borrow_left_g1)),
+    .carry_in(1'b1),
+    .sum(slack_g1)
+  );
+
   assign clamp_rows_a_g1 = compress(widen(shr_size), ~widen(borrow_left_g1), avail_wide_g1);
   assign clamp_rows_b_g1 = compress(clamp_rows_a_g1[SUM_W-1:0],
       clamp_rows_a_g1[2*SUM_W-1:SUM_W] | SUM_ONE, ~con_rows_g1[SUM_W-1:0]);
   assign clamp_rows_g1 = compress(clamp_rows_b_g1[SUM_W-1:0],
       clamp_rows_b_g1[2*SUM_W-1:SUM_W] | SUM_ONE, ~con_rows_g1[2*SUM_W-1:SUM_W]);
-  assign clamp_g1 = add(clamp_rows_g1[SUM_W-1:0], clamp_rows_g1[2*SUM_W-1:SUM_W], 1'b1);
+
+  slb_prefix_add #(
+    .WIDTH(SUM_W)
+  ) u_clamp (
+    .a(clamp_rows_g1[SUM_W-1:0]),
+    .b(clamp_rows_g1[2*SUM_W-1:SUM_W]),
+    .carry_in(1'b1),
+    .sum(clamp_g1)
+  );
 
   assign borrow_full_g1 = con_fits_g1 ? slack_g1[SUM_W-1] : clamp_g1[SUM_W-1];
   assign borrow_next_g1 = borrow_full_g1 ? shr_size :
@@ -224,7 +240,16 @@ module slb_egr_queue (
       ~con_rows_g1[SUM_W-1:0]);
   assign thr_rows_g1 = compress(thr_rows_b_g1[SUM_W-1:0], thr_rows_b_g1[2*SUM_W-1:SUM_W] | SUM_ONE,
       ~con_rows_g1[2*SUM_W-1:SUM_W]);
-  assign thr_room_g1 = add(thr_rows_g1[SUM_W-1:0], thr_rows_g1[2*SUM_W-1:SUM_W] | SUM_ONE, 1'b1);
+
+  slb_prefix_add #(
+    .WIDTH(SUM_W)
+  ) u_thr_room (
+    .a(thr_rows_g1[SUM_W-1:0]),
+    .b(thr_rows_g1[2*SUM_W-1:SUM_W] | SUM_ONE),
+    .carry_in(1'b1),
+    .sum(thr_room_g1)
+  );
+
   assign rsv_ok = !thr_room_g1[SUM_W-1] ||
       (rsv_thr == {CRD_W{1'b0}} && !rsv_over_g1);
 
