@@ -33,6 +33,9 @@ All state is in flops.
    * - ``slb_sum``
      - sum of several words by a carry-save tree and a parallel prefix
        adder, for the release sums
+   * - ``slb_prefix_add``
+     - sum of two words and a carry in, with the carries formed by a
+       parallel prefix
    * - ``slb_ecn``
      - per-lane draw LFSRs, ECN parameter reads and the CE mark of each
        release
@@ -58,6 +61,16 @@ All state is in flops.
      - credit registers and update of one egress queue
    * - ``slb_egr_wd``
      - watchdog tick, watch and recovery counts of every egress queue
+
+Synthesis builds a plain add as a ripple chain, so the carry-propagate adds
+of ``slb_sum``, ``slb_qtick``, ``slb_egr`` and ``slb_egr_queue`` are
+instances of ``slb_prefix_add``, whose border synthesis optimizes across.
+The two egress units share their carry-save compressions and sum widths as
+functions in the include file ``rtl/slb_egr_sums.vh``, because these are
+called inside other functions, where a module cannot be placed.
+The statistic counters keep a prefix AND tree of their own, because with
+``slb_prefix_add`` in its place ``make synth UNIT=slb_csr`` left them over
+100 ps slower.
 
 Pipeline timing
 ---------------
@@ -440,8 +453,9 @@ slb_qtick
 ``slb_qtick`` holds one phase accumulator for all ports, because the port mode
 sets one speed for all.
 It adds the quanta per clock of each of the three speeds to the phase in
-parallel and forms each carry into the whole part by a parallel prefix, so the
-port mode only selects the yield and the next phase at the end of the clock.
+parallel, each in a parallel-prefix adder one bit wider than the phase whose
+top bit is the carry into the whole part, so the port mode only selects the
+yield and the next phase at the end of the clock.
 ``tick_yield`` is the whole part of the phase plus the quanta per clock of this
 clock, held at 3, and ``tick_phase`` is the accumulator register.
 slb_pfcrx

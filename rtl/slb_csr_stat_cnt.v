@@ -40,8 +40,10 @@ module slb_csr_stat_cnt (
   // a write replaces the count before the add, so the events of the clock before still count
   wire [STAT_W-1:0] base = wr_load_q ? (count_q & ~wr_mask) | wr_data : count_q;
 
-  // the low bits take the increment, and the carry into the rest goes through a prefix AND
-  // tree, because synthesis builds a plain add as a ripple chain
+  // The low bits take the increment, and the carry into the rest goes through a prefix AND
+  // tree, because synthesis builds a plain add as a ripple chain. The tree is written here
+  // rather than taken from slb_prefix_add, because with that adder synthesis left the
+  // counters of slb_csr over 100 ps slower.
   localparam LOW_W = INC_W + 1;
   localparam HIGH_W = STAT_W - LOW_W;
   localparam LEVELS = $clog2(HIGH_W);
