@@ -68,5 +68,13 @@ dv/checkers/slb_pfctx_checker.sv
 dv/checkers/slb_port_checker.sv
 dv/checkers/slb_pfcrx_checker.sv
 dv/checkers/slb_egr_checker.sv
+dv/checkers/slb_cfg_track.sv
+dv/checkers/slb_commit_track.sv
+dv/checkers/slb_latency_checker.sv
+dv/checkers/slb_counter_read_checker.sv
+dv/checkers/slb_adm_view_checker.sv
+dv/checkers/slb_xon_level_checker.sv
+dv/checkers/slb_xoff_request_checker.sv
+dv/checkers/slb_spec_checker.sv
 dv/checkers/slb_binds.sv
 dv/slb_tb.sv

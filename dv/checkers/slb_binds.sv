@@ -147,3 +147,42 @@ bind slb_top slb_egr_checker #(
   .shr_used(egr_shr_used),
   .recover(egr_recover)
 );
+
+// the same properties as the formal harness, stated on the ports
+bind slb_top slb_spec_checker #(
+  .NUM_PORTS(NUM_PORTS),
+  .NUM_PRIOS(NUM_PRIOS)
+) u_spec_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .adm_req_valid(adm_req_valid),
+  .adm_req_in_port(adm_req_in_port),
+  .adm_req_prio(adm_req_prio),
+  .adm_req_eg_port(adm_req_eg_port),
+  .adm_req_tc(adm_req_tc),
+  .adm_req_cells(adm_req_cells),
+  .adm_rsp_valid(adm_rsp_valid),
+  .adm_rsp_admit(adm_rsp_admit),
+  .adm_rsp_bucket(adm_rsp_bucket),
+  .adm_rsp_reason(adm_rsp_reason),
+  .rel_req_valid(rel_req_valid),
+  .rel_req_in_port(rel_req_in_port),
+  .rel_req_prio(rel_req_prio),
+  .rel_req_eg_port(rel_req_eg_port),
+  .rel_req_tc(rel_req_tc),
+  .rel_req_cells(rel_req_cells),
+  .rel_rsp_valid(rel_rsp_valid),
+  .pfc_req_valid(pfc_req_valid),
+  .pfc_req_cev(pfc_req_cev),
+  .pfc_req_time(pfc_req_time),
+  .paddr(paddr),
+  .psel(psel),
+  .penable(penable),
+  .pwrite(pwrite),
+  .pwdata(pwdata),
+  .pstrb(pstrb),
+  .pready(pready),
+  .prdata(prdata),
+  .pslverr(pslverr),
+  .ready(ready)
+);
