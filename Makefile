@@ -50,7 +50,7 @@ VL_LINT := verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(
 SLANG_LINT := slang --quiet -Werror --top $(TOP) -f $(RTL_LIST)
 
 .PHONY: all lint lint-verilator lint-verilator-small lint-slang lint-slang-small test elab synth \
-  mutants mutant-equiv filelist versions clean
+  formal formal-controls mutants mutant-equiv filelist versions clean
 
 all: lint test elab
 
@@ -93,6 +93,14 @@ synth: filelist
 	@echo "synthesis log: $(SYNTH_DIR)/synth.log"
 	@$(SYNTH_RUN) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(SYNTH_REPORT) > $(SYNTH_DIR)/report.txt; status=$$?; cat $(SYNTH_DIR)/report.txt; exit $$status
+
+# port properties proved on slb_top at 2 ports by 2 priorities, the harness's size
+formal: filelist
+	@FORMAL_JOBS=$(JOBS) formal/run.sh $(BUILD)/formal
+
+# each formal task against its deliberate test bug, which it must catch
+formal-controls: filelist
+	@FORMAL_JOBS=$(JOBS) formal/controls.sh $(BUILD)/formal/controls
 
 mutants: filelist
 	@MUTANT_BUILD='$(SIM2_BUILD)' MUTANT_RUN='$(SIM2_RUN)' JOBS=$(JOBS) MUTANT_OUT=$(BUILD)/mutants \

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# usage: controls.sh OUT [ID...]
+# Applies each row of formal/controls.tsv to its own copy of rtl/ and runs
+# the row's task of formal/slb_props.sby on it. A row is caught when the task
+# ends in FAIL on the row's assertion; a pass, another assertion, an error or
+# a time-out is a miss. Exit 0 only when every row is caught.
+set -u
+cd "$(dirname "$0")/.." || exit 2
+root=$PWD
+. dv/mutants/locate.sh
+
+out=${1:-build/formal/controls}
+shift
+only=("$@")
+table=formal/controls.tsv
+jobs=${FORMAL_JOBS:-2}
+mkdir -p "$out"
+
+if ! command -v sby > /dev/null; then
+  echo "controls: sby not found"
+  exit 1
+fi
+
+run_row() {
+  local id=$1 task=$2 file=$3 line=$4 old=$5 new=$6 tree=$out/$1/tree start=$SECONDS
+  rm -rf "${out:?}/$id"
+  mkdir -p "$tree"
+  cp -r rtl "$tree/rtl"
+  ln -s "$root/dv" "$tree/dv"
+  ln -s "$root/formal" "$tree/formal"
+  local at
+  at=$(locate "$file" "$line" "$old")
+  case "$at" in
+    gone*)
+      echo "LINE_GONE 0 $file:$line" > "$out/$id.result"
+      return ;;
+  esac
+  apply_row "$file" "$at" "$new" "$tree/$file"
+  if cmp -s "$file" "$tree/$file"; then
+    echo "UNCHANGED 0 $file:$at" > "$out/$id.result"
+    return
+  fi
+  (cd "$tree" && timeout 900 sby -f formal/slb_props.sby -d ../run "$task") > "$out/$id.log" 2>&1
+  local verdict
+  verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/$id.log" | tail -n 1)
+  echo "${verdict:-ERROR} $((SECONDS - start)) $file:$at" > "$out/$id.result"
+}
+
+ids=()
+wanted=()
+running=0
+while IFS=$'\t' read -r id task assertion file line old new _; do
+  case "$id" in ''|'#'*|id) continue ;; esac
+  if [ ${#only[@]} -gt 0 ] && [[ ! " ${only[*]} " =~ " $id " ]]; then continue; fi
+  ids+=("$id")
+  wanted+=("$assertion")
+  run_row "$id" "$task" "$file" "$line" "$old" "$new" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done < "$table"
+wait
+
+caught=0
+missed=0
+for i in "${!ids[@]}"; do
+  id=${ids[$i]}
+  read -r verdict seconds where < "$out/$id.result" || verdict=ERROR
+  failed=$(sed -n 's/.*failed assertion [^ ]*\.\([a-z_]*\) at .*/\1/p' "$out/$id.log" | head -n 1)
+  if [ "$verdict" = FAIL ] && [ "$failed" = "${wanted[$i]}" ]; then
+    caught=$((caught + 1))
+    printf '%-10s caught  %5s s  %s  %s\n' "$id" "$seconds" "$where" "$failed"
+  else
+    missed=$((missed + 1))
+    printf '%-10s missed  %5s s  %s  (%s %s)\n' "$id" "${seconds:-?}" "${where:-}" "$verdict" "$failed"
+  fi
+done
+echo "controls: $caught caught, $missed missed"
+[ "$missed" -eq 0 ]

@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# usage: run.sh OUT [TASK...]
+# Runs the tasks of formal/slb_props.sby, FORMAL_JOBS at a time, each in
+# OUT/TASK. Exit 0 only when every task ends in PASS.
+set -u
+cd "$(dirname "$0")/.." || exit 2
+
+out=${1:-build/formal}
+shift
+tasks=("$@")
+[ ${#tasks[@]} -gt 0 ] || tasks=(latency counters view pfc)
+jobs=${FORMAL_JOBS:-2}
+config=formal/slb_props.sby
+
+if ! command -v sby > /dev/null; then
+  echo "formal: sby not found"
+  echo "0 passed, ${#tasks[@]} failed"
+  exit 1
+fi
+mkdir -p "$out"
+
+# sby ends a task at the timeout of the .sby file, and the outer limit only
+# catches a hang of the tool itself
+run_task() {
+  local task=$1 start=$SECONDS
+  rm -rf "${out:?}/$task"
+  timeout 900 sby -f "$config" -d "$out/$task" "$task" > "$out/$task.log" 2>&1
+  local verdict
+  verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/$task.log" | tail -n 1)
+  echo "${verdict:-ERROR} $((SECONDS - start))" > "$out/$task.result"
+}
+
+running=0
+for task in "${tasks[@]}"; do
+  run_task "$task" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+for task in "${tasks[@]}"; do
+  read -r verdict seconds < "$out/$task.result" || verdict=ERROR
+  printf '%-10s %-8s %5s s  %s\n' "$task" "$verdict" "${seconds:-?}" "$out/$task.log"
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    grep -E "Assert failed|summary: counterexample|ERROR" "$out/$task.log" | head -n 3
+  fi
+done
+echo "formal: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]
