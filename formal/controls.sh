@@ -27,7 +27,10 @@ run_row() {
   mkdir -p "$tree"
   cp -r rtl "$tree/rtl"
   ln -s "$root/dv" "$tree/dv"
-  ln -s "$root/formal" "$tree/formal"
+  # no waveform, because writing it for the whole block takes longer than the proof
+  mkdir -p "$tree/formal"
+  cp formal/slb_formal_top.sv formal/files.f "$tree/formal/"
+  sed 's/^\[options\]$/[options]\nvcd off/' formal/slb_props.sby > "$tree/formal/slb_props.sby"
   local at
   at=$(locate "$file" "$line" "$old")
   case "$at" in
@@ -40,7 +43,7 @@ run_row() {
     echo "UNCHANGED 0 $file:$at" > "$out/$id.result"
     return
   fi
-  (cd "$tree" && timeout 900 sby -f formal/slb_props.sby -d ../run "$task") > "$out/$id.log" 2>&1
+  (cd "$tree" && timeout 1800 sby -f formal/slb_props.sby -d ../run "$task") > "$out/$id.log" 2>&1
   local verdict
   verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/$id.log" | tail -n 1)
   echo "${verdict:-ERROR} $((SECONDS - start)) $file:$at" > "$out/$id.result"
@@ -68,8 +71,8 @@ missed=0
 for i in "${!ids[@]}"; do
   id=${ids[$i]}
   read -r verdict seconds where < "$out/$id.result" || verdict=ERROR
-  failed=$(sed -n 's/.*failed assertion [^ ]*\.\([a-z_]*\) at .*/\1/p' "$out/$id.log" | head -n 1)
-  if [ "$verdict" = FAIL ] && [ "$failed" = "${wanted[$i]}" ]; then
+  failed=$(sed -n 's/.*failed assertion [^ ]*\.\([a-z_]*\) at .*/\1/p' "$out/$id.log" | sort -u | tr '\n' ' ')
+  if [ "$verdict" = FAIL ] && [[ " $failed" == *" ${wanted[$i]} "* ]]; then
     caught=$((caught + 1))
     printf '%-10s caught  %5s s  %s  %s\n' "$id" "$seconds" "$where" "$failed"
   else

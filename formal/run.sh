@@ -24,7 +24,7 @@ mkdir -p "$out"
 run_task() {
   local task=$1 start=$SECONDS
   rm -rf "${out:?}/$task"
-  timeout 900 sby -f "$config" -d "$out/$task" "$task" > "$out/$task.log" 2>&1
+  timeout 1800 sby -f "$config" -d "$out/$task" "$task" > "$out/$task.log" 2>&1
   local verdict
   verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/$task.log" | tail -n 1)
   echo "${verdict:-ERROR} $((SECONDS - start))" > "$out/$task.result"

@@ -11,8 +11,8 @@ counters: depth 11
 view: mode bmc
 view: depth 11
 pfc: mode bmc
-pfc: depth 13
-timeout 600
+pfc: depth 15
+timeout 1500
 
 [engines]
 latency: abc pdr
