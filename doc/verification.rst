@@ -726,7 +726,7 @@ Captures and their pcaps are written to ``tests`` in the build folder.
 Bound checkers
 --------------
 
-``dv/checkers/slb_binds.sv`` binds four checker modules into ``slb_top``, so
+``dv/checkers/slb_binds.sv`` binds six checker modules into ``slb_top``, so
 they run in every test and in both simulators.
 They read the top-level ports and the internal buses of the
 microarchitecture (``adm_cm_*``, ``rel_cm_*``, ``cnt_*``, ``cfg_*`` and the PG
@@ -831,6 +831,182 @@ an error, so the test fails in either simulator.
        ``a_rel_origin``
      - every admission and release taken while ``ready`` is high is answered
        exactly 4 and 6 clocks later, and no response appears otherwise
+   * - ``slb_spec_checker``
+     - ``a_adm_slot``, ``a_rel_slot``, ``a_counter_read``, ``a_adm_view``,
+       ``a_xon_level``, ``a_xoff_request``, ``a_pfc_state_read`` and their
+       ``_sva`` forms
+     - the properties of the formal proofs, read from the ports alone (see
+       Formal proofs), and PFC_STATE reads equal to the XOFF states of the
+       state rules
+
+Formal proofs
+-------------
+
+``make formal`` (``formal/run.sh``) runs the four tasks of
+``formal/slb_props.sby`` in SymbiYosys, ``JOBS`` at a time, on ``slb_top``
+at 2 ports by 2 priorities.
+The harness ``formal/slb_formal_top.sv`` drives every input of the block
+freely within the assumptions below and instantiates
+``slb_spec_checker``, whose ``CHECKS`` parameter selects the properties of
+each task.
+The target fails unless every task ends in PASS, so a failed, undecided or
+timed-out proof fails it.
+Each task stops after 1,500 seconds of wall-clock time, which allows for a
+loaded machine.
+
+The properties are written from the interface specification and read only
+the ports of ``slb_top``, so each one is checked against what the
+specification states at the ports and registers.
+Two modules rebuild the state they need from the same ports.
+``slb_cfg_track`` follows the register writes (PORT_MODE, PORT_ENABLE,
+PAUSE_TIME, the shadow MIN_LIMIT, XOFF_THR, XON_THR and PG_CFG, and
+COMMIT) and gives the active values of each clock.
+``slb_commit_track`` rebuilds the committed state C(*c*) from the admission
+responses, which carry the bucket, and from the drain rule of the release
+lanes, and also keeps the service pool each PG follows.
+Yosys reads the checkers through ``read_slang``, which takes a clocked
+``assert property`` of one expression, so each property is an expression
+over these models and the checker's own history registers.
+The same form is given to the simulators, and next to it, under
+``ifndef FORMAL``, each checker states its property again with ``|->``,
+``|=>``, ``##N`` and ``$past``.
+``dv/checkers/slb_binds.sv`` binds ``slb_spec_checker`` into ``slb_top``
+with every property selected, so both forms run in every test in both
+simulators at 16 ports by 8 priorities.
+The check that the PFC_STATE registers read the modelled XOFF states
+(``a_pfc_state_read``) runs in simulation only, because its read data
+would bring the whole register file into the PFC task.
+
+The harness assumes what the specification requires of the inputs:
+
+* ``rst_n`` is asserted in the first clock, and may be asserted again at
+  any later clock;
+* the APB master keeps to APB4, with a setup clock and an access phase
+  whose address, direction, data and strobes hold until ``pready``;
+* a PAUSE_TIME write sets both low bytes to 2 or more, and a QPC write
+  keeps the quanta per clock below 3.0.
+
+To keep each proof within its time, the harness also cuts the stimulus:
+the MAC Control stream is idle, no credit is returned, no release is ECT or
+a discard, register reads go only to the counter registers in the counter
+task and nowhere in the others, and the PFC task has no releases.
+The proofs therefore leave out the receive parser, the pause timers, the
+egress credits and ECN marking, a release never carries the discard flag,
+and in the PFC task no level falls.
+Register writes, admissions, releases and ``pfc_req_ready`` are free.
+
+A bounded proof holds for every input sequence of its depth from reset.
+With reset in clock 0, ``ready`` is first high in clock 4, so an admission
+is first answered in clock 8.
+At depth 11 (clocks 0 to 10) the view task covers the admissions of the
+first three clocks after reset, with every lane, PG, length and register
+write the solver can choose, including an admission and a release of one
+PG in the same clock and in adjacent clocks, and the counter task at
+the same depth covers the reads that complete by clock 10.
+A PG must first be made lossless by a shadow write and a commit, and the
+first XOFF request that can arise is in clock 13, which is where the
+negative control of ``a_xoff_request`` fails, so the PFC task needs
+depth 14 to cover the first XOFF request that can arise.
+It sees no XON bit, because an XON needs the PG to fall to its XON level
+after an XOFF and the task has no releases.
+``a_xon_level`` is therefore vacuous in the proof and only shows that no
+XON bit appears, and its negative control shows that it catches an XON bit
+above the level.
+It is checked in full by the simulators, in every test.
+
+.. list-table:: Formal proofs at 2 ports by 2 priorities
+   :header-rows: 1
+
+   * - task, assertion
+     - property
+     - mode and depth
+     - run time
+     - result
+   * - ``latency``, ``a_adm_slot``, ``a_rel_slot``
+     - an admission lane is answered exactly 4 clocks after it was taken,
+       a release lane exactly 6, and no response appears otherwise; a
+       reset in between removes the response
+     - prove, ``abc pdr``
+     - 70 s (28 s of process time)
+     - proved
+   * - ``counters``, ``a_counter_read``
+     - a read of PG_MIN, PG_SHARED, PG_HDRM, PG_GHDRM, PG_POOL, Q_DEPTH,
+       POOL_USED, GHDRM_USED or TOTAL returns C(*c*) of its first access
+       clock as rebuilt from the cells admitted and released, so no cell is
+       lost or counted twice
+     - bmc, depth 12, ``smtbmc bitwuzla``
+     - 303 s (283 s)
+     - passed to depth 11; at depth 12 the step of clock 11 ran past 10 minutes and was cut
+   * - ``view``, ``a_adm_view``
+     - each admission is decided on its view: bad length, disabled port and
+       full buffer in that order, and it is charged to the PG minimum
+       exactly when M + n is within MinLimit, where M holds every earlier
+       clock and the earlier lanes of its own clock and no release of its
+       own clock
+     - bmc, depth 11, ``smtbmc bitwuzla``
+     - 788 s (302 s)
+     - passed to depth 11
+   * - ``pfc``, ``a_xoff_request``
+     - a lossless PG of an enabled port that goes XOFF at *c* by the state
+       rules (an event, or its level at XoffThreshold) is in the request at
+       *c* + 1 with PauseTime, which is *t* + 5 for an admission at *t*
+       against the budget of 6
+     - bmc, depth 14, ``smtbmc yices``
+     - 806 s to the end of clock 13, in a run at depth 15 that was stopped in clock 14
+     - passed to depth 14
+   * - ``pfc``, ``a_xon_level``
+     - an XON bit at *c* + 1 comes with a level in C(*c* + 1) at or below
+       the XonThreshold of *c*
+     - bmc, depth 14, with the task above
+     - with the task above
+     - passed to depth 14, vacuous, see above
+
+The run times are wall-clock times, with the process time of SymbiYosys
+and its solver in parentheses, of single runs of each task on a shared
+machine with a load of 25 to 40 on 8 processors, and include the one to
+three minutes in which Yosys reads and prepares the design.
+Each step of the bounded proofs takes longer than the one before it.
+The counter task was last run before the harness gained its
+``RELEASES`` parameter, whose default leaves that task unchanged.
+The text of mutant m021, which charges a shared admission to the other
+pools, was tried first as the counter task's control and was not caught
+at depth 11, so it does not show in the counter registers within the
+first three clocks of traffic; it was replaced by the row above.
+The four tasks have not been run together in one ``make formal`` run to
+the end, which on this machine would take about 25 minutes with
+``JOBS=2``.
+
+``make formal-controls`` (``formal/controls.sh``) applies each row of
+``formal/controls.tsv`` to its own copy of ``rtl/`` and runs that row's
+task on it.
+The rows are deliberate test bugs, one per property, and a row is caught
+only when its task ends in FAIL on the row's assertion.
+
+.. list-table:: Negative controls (deliberate test bugs, ``formal/controls.tsv``)
+   :header-rows: 1
+
+   * - task, assertion
+     - planted change
+     - result
+   * - ``latency``, ``a_adm_slot``
+     - ``rtl/slb_top.v``: the admission responses are connected one lane up
+     - caught, ``a_adm_slot`` fails
+   * - ``counters``, ``a_counter_read``
+     - ``rtl/slb_top.v``: lane 0 reports a shared charge as headroom and a
+       headroom charge as shared, so its cells are counted in another
+       bucket than its response says
+     - caught, ``a_counter_read`` fails in clock 10
+   * - ``view``, ``a_adm_view``
+     - ``rtl/slb_adm_cand.v``: a candidate room fits when it should not
+       (the text of mutant m013)
+     - caught, ``a_adm_view`` fails in clock 9
+   * - ``pfc``, ``a_xon_level``
+     - ``rtl/slb_pfctx.v``: PG 0 is sent with time zero while in XOFF
+     - caught, ``a_xon_level`` (and ``a_xoff_request``) fail in clock 13
+   * - ``pfc``, ``a_xoff_request``
+     - ``rtl/slb_pfctx.v``: ``pfc_req_valid`` is held low while
+       ``pfc_req_ready`` is high
+     - caught, ``a_xoff_request`` fails in clock 13
 
 Reference model
 ---------------
