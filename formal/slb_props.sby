@@ -11,7 +11,7 @@ counters: depth 11
 view: mode bmc
 view: depth 11
 pfc: mode bmc
-pfc: depth 15
+pfc: depth 14
 timeout 1500
 
 [engines]
