@@ -931,16 +931,17 @@ It is checked in full by the simulators, in every test.
        a release lane exactly 6, and no response appears otherwise; a
        reset in between removes the response
      - prove, ``abc pdr``
-     - 70 s (28 s of process time)
+     - 33 s (29 s)
      - proved
    * - ``counters``, ``a_counter_read``
      - a read of PG_MIN, PG_SHARED, PG_HDRM, PG_GHDRM, PG_POOL, Q_DEPTH,
        POOL_USED, GHDRM_USED or TOTAL returns C(*c*) of its first access
        clock as rebuilt from the cells admitted and released, so no cell is
        lost or counted twice
-     - bmc, depth 12, ``smtbmc bitwuzla``
-     - 303 s (283 s)
-     - passed to depth 11; at depth 12 the step of clock 11 ran past 10 minutes and was cut
+     - bmc, depth 11, ``smtbmc bitwuzla``
+     - 262 s (287 s)
+     - passed to depth 11; at depth 12 the step of clock 11 ran past 10
+       minutes in an earlier run and was cut
    * - ``view``, ``a_adm_view``
      - each admission is decided on its view: bad length, disabled port and
        full buffer in that order, and it is charged to the PG minimum
@@ -948,7 +949,7 @@ It is checked in full by the simulators, in every test.
        clock and the earlier lanes of its own clock and no release of its
        own clock
      - bmc, depth 11, ``smtbmc bitwuzla``
-     - 788 s (302 s)
+     - 304 s (319 s)
      - passed to depth 11
    * - ``pfc``, ``a_xoff_request``
      - a lossless PG of an enabled port that goes XOFF at *c* by the state
@@ -956,7 +957,7 @@ It is checked in full by the simulators, in every test.
        *c* + 1 with PauseTime, which is *t* + 5 for an admission at *t*
        against the budget of 6
      - bmc, depth 14, ``smtbmc yices``
-     - 806 s to the end of clock 13, in a run at depth 15 that was stopped in clock 14
+     - 474 s (483 s)
      - passed to depth 14
    * - ``pfc``, ``a_xon_level``
      - an XON bit at *c* + 1 comes with a level in C(*c* + 1) at or below
@@ -966,19 +967,15 @@ It is checked in full by the simulators, in every test.
      - passed to depth 14, vacuous, see above
 
 The run times are wall-clock times, with the process time of SymbiYosys
-and its solver in parentheses, of single runs of each task on a shared
-machine with a load of 25 to 40 on 8 processors, and include the one to
-three minutes in which Yosys reads and prepares the design.
+and its solver in parentheses, of one ``make formal JOBS=4`` run of all
+four tasks, which took 475 s on 8 processors shared with other work (a
+load of about 10), and include the minute or more in which Yosys reads
+and prepares the design.
 Each step of the bounded proofs takes longer than the one before it.
-The counter task was last run before the harness gained its
-``RELEASES`` parameter, whose default leaves that task unchanged.
 The text of mutant m021, which charges a shared admission to the other
 pools, was tried first as the counter task's control and was not caught
 at depth 11, so it does not show in the counter registers within the
 first three clocks of traffic; it was replaced by the row above.
-The four tasks have not been run together in one ``make formal`` run to
-the end, which on this machine would take about 25 minutes with
-``JOBS=2``.
 
 ``make formal-controls`` (``formal/controls.sh``) applies each row of
 ``formal/controls.tsv`` to its own copy of ``rtl/`` and runs that row's
