@@ -2,34 +2,21 @@
 """Compare the PFC frames captured from the MAC models with the model's list, in Scapy and tshark."""
 
 import argparse
-import shutil
-import subprocess
 import sys
-from decimal import Decimal
 from pathlib import Path
+
+from pfc_pcap import CLASSES, CheckError, clock_of, print_problems, read_rows, require_tools, to_pcap, tshark_fields
 
 PFC_DESTINATION = "01:80:c2:00:00:01"
 SOURCE_PREFIX = "02:00:00:00:00:"
 MAC_CONTROL_TYPE = 0x8808
 PFC_OPCODE = 0x0101
 FRAME_BYTES = 60
-CLASSES = 8
-MAX_REPORTED = 20
-
-
-class CheckError(Exception):
-    pass
 
 
 def read_expected(path):
     frames = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        line = line.strip()
-        if not line or line.startswith("#"):
-            continue
-        fields = line.split()
-        if len(fields) != 3 + CLASSES:
-            raise CheckError(f"{path}:{number}: cannot parse '{line}'")
+    for fields in read_rows(path, 3 + CLASSES):
         frames.append(
             {
                 "clock": int(fields[0]),
@@ -39,11 +26,6 @@ def read_expected(path):
             }
         )
     return frames
-
-
-def clock_of(seconds):
-    # the capture stamps clock n at n microseconds
-    return int((Decimal(seconds) * 1000000).to_integral_value())
 
 
 def port_of(source):
@@ -83,21 +65,12 @@ def decode_scapy(pcap):
     return frames
 
 
-def decode_tshark(tshark, pcap):
+def decode_tshark(pcap):
     fields = ["frame.time_epoch", "frame.len", "eth.dst", "eth.src", "eth.type", "macc.opcode",
               "macc.cbfc.enbv"]
     fields += [f"macc.cbfc.pause_time.c{i}" for i in range(CLASSES)]
-    command = [tshark, "-n", "-r", str(pcap), "-T", "fields", "-E", "separator=,"]
-    for field in fields:
-        command += ["-e", field]
-    result = subprocess.run(command, capture_output=True, text=True)
-    if result.returncode != 0:
-        raise CheckError(f"tshark exited {result.returncode}: {result.stderr.strip()}")
     frames = []
-    for index, line in enumerate(result.stdout.splitlines(), 1):
-        values = line.split(",")
-        if len(values) != len(fields):
-            raise CheckError(f"tshark: cannot parse frame {index}: '{line}'")
+    for index, values in enumerate(tshark_fields(pcap, fields), 1):
         try:
             enbv = int(values[6], 16) if values[6] else None
             frame = {
@@ -114,7 +87,7 @@ def decode_tshark(tshark, pcap):
                 frame["cev_high"] = enbv >> 8
                 frame["times"] = [int(value) for value in values[7:]]
         except ValueError as error:
-            raise CheckError(f"tshark: cannot parse frame {index}: '{line}' ({error})")
+            raise CheckError(f"tshark: cannot parse frame {index}: '{','.join(values)}' ({error})")
         frames.append(frame)
     return frames
 
@@ -160,39 +133,20 @@ def main():
     pcap = args.pcap or args.dump.with_suffix(".pcap")
 
     try:
-        missing = [tool for tool in ("text2pcap", "tshark") if shutil.which(tool) is None]
-        if missing:
-            raise CheckError(f"{' and '.join(missing)} not found (Debian packages tshark and wireshark-common)")
-        try:
-            import scapy  # noqa: F401
-        except ImportError:
-            raise CheckError("the Python package scapy is not installed for " + sys.executable)
-        for path in (args.dump, expected_path):
-            if not path.is_file():
-                raise CheckError(f"{path} is missing")
+        require_tools(args.dump, expected_path)
 
         expected = read_expected(expected_path)
         if not expected:
             raise CheckError(f"{expected_path} lists no frame")
 
-        result = subprocess.run(
-            [shutil.which("text2pcap"), "-q", "-F", "pcap", "-t", "ISO", str(args.dump), str(pcap)],
-            capture_output=True,
-            text=True,
-        )
-        if result.returncode != 0 or not pcap.is_file():
-            raise CheckError(f"text2pcap exited {result.returncode}: {result.stderr.strip()}")
-
+        to_pcap(args.dump, pcap)
         problems = compare("scapy", decode_scapy(pcap), expected)
-        problems += compare("tshark", decode_tshark(shutil.which("tshark"), pcap), expected)
+        problems += compare("tshark", decode_tshark(pcap), expected)
     except CheckError as error:
         print(f"pfc_capture_check: FAIL {error}")
         return 2
 
-    for problem in problems[:MAX_REPORTED]:
-        print(f"pfc_capture_check: {problem}")
-    if len(problems) > MAX_REPORTED:
-        print(f"pfc_capture_check: {len(problems) - MAX_REPORTED} more mismatches")
+    print_problems("pfc_capture_check", problems)
     ports = sorted({frame["port"] for frame in expected})
     xoff = sum(1 for frame in expected for i in range(CLASSES) if frame["cev"] >> i & 1 and frame["times"][i])
     xon = sum(1 for frame in expected for i in range(CLASSES) if frame["cev"] >> i & 1 and not frame["times"][i])

@@ -3,38 +3,21 @@
 with the test's own reading."""
 
 import argparse
-import shutil
-import subprocess
 import sys
-from decimal import Decimal
 from pathlib import Path
+
+from pfc_pcap import CLASSES, CheckError, clock_of, print_problems, read_rows, require_tools, to_pcap, tshark_fields
 
 PFC_OPCODE = 0x0101
 PAUSE_OPCODE = 0x0001
-CLASSES = 8
-MAX_REPORTED = 20
-
-
-class CheckError(Exception):
-    pass
 
 
 def read_expected(path):
     frames = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        line = line.strip()
-        if not line or line.startswith("#"):
-            continue
-        fields = line.split()
-        if len(fields) != 4 + CLASSES:
-            raise CheckError(f"{path}:{number}: cannot parse '{line}'")
+    for fields in read_rows(path, 4 + CLASSES):
         frames.append({"clock": int(fields[0]), "opcode": int(fields[2], 16),
                        "cev": int(fields[3], 16), "times": [int(value) for value in fields[4:]]})
     return frames
-
-
-def clock_of(seconds):
-    return int((Decimal(seconds) * 1000000).to_integral_value())
 
 
 def reading(opcode, cev, times, pause_time):
@@ -65,27 +48,18 @@ def decode_scapy(pcap):
     return frames
 
 
-def decode_tshark(tshark, pcap):
+def decode_tshark(pcap):
     fields = ["frame.time_epoch", "macc.opcode", "macc.cbfc.enbv", "macc.pause_time"]
     fields += [f"macc.cbfc.pause_time.c{i}" for i in range(CLASSES)]
-    command = [tshark, "-n", "-r", str(pcap), "-T", "fields", "-E", "separator=,"]
-    for field in fields:
-        command += ["-e", field]
-    result = subprocess.run(command, capture_output=True, text=True)
-    if result.returncode != 0:
-        raise CheckError(f"tshark exited {result.returncode}: {result.stderr.strip()}")
     frames = []
-    for index, line in enumerate(result.stdout.splitlines(), 1):
-        values = line.split(",")
-        if len(values) != len(fields):
-            raise CheckError(f"tshark: cannot parse frame {index}: '{line}'")
+    for index, values in enumerate(tshark_fields(pcap, fields), 1):
         try:
             opcode = int(values[1], 16) if values[1] else None
             cev = int(values[2], 16) if values[2] else 0
             pause_time = int(values[3]) if values[3] else 0
             times = [int(value) if value else 0 for value in values[4:]]
         except ValueError as error:
-            raise CheckError(f"tshark: cannot parse frame {index}: '{line}' ({error})")
+            raise CheckError(f"tshark: cannot parse frame {index}: '{','.join(values)}' ({error})")
         frames.append((clock_of(values[0]),) + reading(opcode, cev, times, pause_time))
     return frames
 
@@ -108,31 +82,17 @@ def main():
     expected_path = Path(str(args.dump) + ".expected")
     pcap = Path(str(args.dump) + ".pcap")
     try:
-        missing = [tool for tool in ("text2pcap", "tshark") if shutil.which(tool) is None]
-        if missing:
-            raise CheckError(f"{' and '.join(missing)} not found (Debian packages tshark and wireshark-common)")
-        try:
-            import scapy  # noqa: F401
-        except ImportError:
-            raise CheckError("the Python package scapy is not installed for " + sys.executable)
-        for path in (args.dump, expected_path):
-            if not path.is_file():
-                raise CheckError(f"{path} is missing")
+        require_tools(args.dump, expected_path)
         expected = read_expected(expected_path)
         if not expected:
             raise CheckError(f"{expected_path} lists no frame")
-        result = subprocess.run(
-            [shutil.which("text2pcap"), "-q", "-F", "pcap", "-t", "ISO", str(args.dump), str(pcap)],
-            capture_output=True, text=True)
-        if result.returncode != 0 or not pcap.is_file():
-            raise CheckError(f"text2pcap exited {result.returncode}: {result.stderr.strip()}")
+        to_pcap(args.dump, pcap)
         problems = compare("scapy", decode_scapy(pcap), expected)
-        problems += compare("tshark", decode_tshark(shutil.which("tshark"), pcap), expected)
+        problems += compare("tshark", decode_tshark(pcap), expected)
     except CheckError as error:
         print(f"pfc_rx_check: FAIL {error}")
         return 2
-    for problem in problems[:MAX_REPORTED]:
-        print(f"pfc_rx_check: {problem}")
+    print_problems("pfc_rx_check", problems)
     pfc = sum(1 for frame in expected if frame["opcode"] == PFC_OPCODE)
     pause = sum(1 for frame in expected if frame["opcode"] == PAUSE_OPCODE)
     summary = f"{len(expected)} frames, {pfc} PFC and {pause} PAUSE"
