@@ -18,6 +18,7 @@ dv/model/slb_side_events.sv
 dv/model/slb_stats_model.sv
 dv/model/slb_egress_model.sv
 dv/model/slb_model.sv
+dv/env/slb_plan_coverage.sv
 dv/model/slb_scoreboard.sv
 dv/env/slb_credit_driver.sv
 dv/env/slb_env.sv

@@ -11,6 +11,7 @@ class slb_scoreboard #(
   slb_model model;
   slb_pins seen;
   slb_pins expected;
+  slb_plan_coverage plan_coverage;
 
   // clock index, counted in rising edges like the drivers
   longint clock;
@@ -42,6 +43,7 @@ class slb_scoreboard #(
     model = new(num_ports, num_prios);
     seen = new(num_ports, num_prios);
     expected = new(num_ports, num_prios);
+    plan_coverage = new(model, num_ports, num_prios);
   endfunction
 
   task run();
@@ -219,8 +221,10 @@ class slb_scoreboard #(
 
   function void step();
     sample_inputs();
+    plan_coverage.before_step(seen, clock);
     model.step(seen, expected, clock);
     compare();
+    plan_coverage.after_step(seen, expected);
     if (!seen.rst_n) begin
       xoff_pending.delete();
       model.xoff_starts.delete();
