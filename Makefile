@@ -28,12 +28,15 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 endif
 
+# line and branch coverage of the design, and the testbench's cover points
+VL_COVERAGE := --coverage-line --coverage-user dv/coverage/slb_coverage.vlt
+
 # One object per generated file, so that a one-line change recompiles only
 # the few files it reaches. Run-once code is built without optimisation.
 # The fast and slow options must differ, because the precompiled header is
 # not reproducible and the cache would give both the same one.
 VL_COMMON := --binary --timing --assert --x-initial unique -Wno-fatal --output-groups 0 \
-  --top-module $(TB_TOP) -f $(TB_LIST)
+  --top-module $(TB_TOP) -f $(TB_LIST) $(VL_COVERAGE)
 VL_OPT ?= -O1
 VL_OPT_SLOW := -O0
 vl_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(1)
@@ -44,13 +47,16 @@ VL_BUILD = verilator $(VL_FLAGS) -Mdir $(VL_DIR)
 
 # a seed of 0 would make Verilator draw its own, so it gets SEED + 1
 VL_RUN = $(VL_DIR)/V$(TB_TOP) +verilator+rand+reset+2 +verilator+seed+$$((SEED + 1)) \
-  +TEST=$$TEST +SEED=$$SEED
+  +verilator+coverage+file+$$COVERAGE_FILE +TEST=$$TEST +SEED=$$SEED
+
+COVERAGE_REPORT = python3 dv/coverage/report.py --list dv/tests.list --runs $(BUILD)/tests \
+  --exclude dv/coverage/exclude.txt --out $(BUILD)/coverage
 
 VL_LINT := verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_LIST)
 SLANG_LINT := slang --quiet -Werror --top $(TOP) -f $(RTL_LIST)
 
 .PHONY: all lint lint-verilator lint-verilator-small lint-slang lint-slang-small test elab synth \
-  mutants mutant-equiv filelist versions clean
+  coverage coverage-report mutants mutant-equiv filelist versions clean
 
 all: lint test elab
 
@@ -83,6 +89,19 @@ test: filelist
 	@mkdir -p $(BUILD)
 	@VL_BUILD='$(VL_BUILD)' VL_RUN='$(VL_RUN)' SIM2_NAME='$(SIM2_NAME)' SIM2_RUN='$(SIM2_RUN)' \
 	  SIMS=$(SIMS) JOBS=$(JOBS) TEST_OUT=$(BUILD)/tests dv/run_tests.sh $(if $(TEST),$(TEST) $(SEED))
+
+# the Verilator half of the regression, then its merged coverage
+coverage: filelist
+	@mkdir -p $(BUILD)
+	@status=0; \
+	VL_BUILD='$(VL_BUILD)' VL_RUN='$(VL_RUN)' SIM2_NAME='$(SIM2_NAME)' SIM2_RUN='$(SIM2_RUN)' \
+	  SIMS=verilator JOBS=$(JOBS) TEST_OUT=$(BUILD)/tests dv/run_tests.sh || status=1; \
+	$(COVERAGE_REPORT) || status=1; \
+	exit $$status
+
+# coverage of the runs that make test left in the build folder
+coverage-report:
+	@$(COVERAGE_REPORT)
 
 elab: filelist
 	$(ELAB_RUN)

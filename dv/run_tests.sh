@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh [NAME SEED]
 # The Makefile passes the simulator commands in VL_BUILD, VL_RUN, SIM2_NAME
-# and SIM2_RUN; the run commands read TEST and SEED. SIMS=second runs the
-# second simulator alone, for quick runs while working; CI runs both.
+# and SIM2_RUN; the run commands read TEST, SEED and COVERAGE_FILE. SIMS=second
+# runs the second simulator alone, for quick runs while working, and
+# SIMS=verilator runs Verilator alone, for coverage; CI runs both.
 set -u
 
 list=${TEST_LIST:-dv/tests.list}
@@ -13,10 +14,11 @@ sims=${SIMS:-both}
 case "$sims" in
   both) sim_names=(verilator "$SIM2_NAME") ;;
   second) sim_names=("$SIM2_NAME") ;;
-  *) echo "run_tests: SIMS is both or second, not $sims"; echo "0 passed, 1 failed"; exit 1 ;;
+  verilator) sim_names=(verilator) ;;
+  *) echo "run_tests: SIMS is both, second or verilator, not $sims"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 mkdir -p "$out"
-rm -f "$out"/*.result "$out"/*.seconds
+rm -f "$out"/*.result "$out"/*.seconds "$out"/*.coverage.dat
 
 for var in VL_BUILD VL_RUN SIM2_NAME SIM2_RUN; do
   if [ -z "${!var:-}" ]; then
@@ -55,7 +57,7 @@ fi
 # It runs in the background, so the second simulator starts at once, and the
 # Verilator runs wait for it.
 rm -f "$out/verilator_build.done"
-[ "$sims" = both ] && (
+[ "$sims" != second ] && (
   if eval "$VL_BUILD" > "$out/verilator_build.log" 2>&1; then
     echo 1 > "$out/verilator_build.done"
   else
@@ -81,9 +83,10 @@ run_one() {
   # a test with a post-check writes a pfc capture for it, and passes only if both pass
   local post="dv/post_checks/${name}.sh"
   local capture="$out/${name}_${seed}.${sim}.pfc"
-  rm -f "$capture" "$capture".*
+  local coverage="$out/${name}_${seed}.${sim}.coverage.dat"
+  rm -f "$capture" "$capture".* "$coverage"
   [ -f "$post" ] && cmd="$cmd +PFC_CAPTURE=$capture"
-  TEST=$name SEED=$seed timeout "$limit" bash -c "$cmd" > "$log" 2>&1
+  TEST=$name SEED=$seed COVERAGE_FILE=$coverage timeout "$limit" bash -c "$cmd" > "$log" 2>&1
   status=$?
   if [ $status -eq 124 ]; then
     echo "timed out after ${limit}s" > "$out/${name}_${seed}.${sim}.result"
@@ -110,13 +113,13 @@ export out limit VL_RUN SIM2_RUN
 # priority, because the Verilator build and the long Verilator runs that
 # follow it decide the wall-clock time. Verilator runs go in list order, and
 # the list puts its longest runs first.
-for row in "${rows[@]}"; do
+[ "$sims" != verilator ] && for row in "${rows[@]}"; do
   read -r name seed flag <<< "$row"
   echo "$SIM2_NAME $name $seed"
 done | nice -n 10 xargs -P "$jobs" -n 3 bash -c 'run_one "$0" "$1" "$2"' &
 sim2_pid=$!
 
-if [ "$sims" = both ]; then
+if [ "$sims" != second ]; then
   for row in "${rows[@]}"; do
     read -r name seed flag <<< "$row"
     echo "verilator $name $seed"
