@@ -25,7 +25,7 @@ def read_list(path):
         fields = line.split()
         if not fields or fields[0].startswith("#"):
             continue
-        if len(fields) > 3 or not fields[1:2] or not fields[1].isdigit():
+        if len(fields) > 3 or not fields[1:2] or not fields[1].isdigit() or fields[2:] not in ([], ["xfail"]):
             raise CoverageError(f"{path}:{number}: cannot parse '{line}'")
         runs.append((fields[0], int(fields[1])))
     return runs
