@@ -452,6 +452,162 @@ A change of one RTL line then recompiles only the few files it reaches.
 ``make lint`` runs its four checks as separate targets, so ``make -j``
 runs them side by side.
 
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the design and
+the cover points of the test plan in Verilator, over every run of the test
+list.
+The regression's Verilator model is built with line and user coverage
+(``VL_COVERAGE`` in the Makefile), because that was measured to cost the
+regression little (table below), so every ``make test`` collects it.
+``dv/coverage/slb_coverage.vlt`` turns the line and branch points of
+``dv/`` off, so that only the design is counted, and leaves the testbench's
+covergroups in place.
+Each run writes its own data file, ``name_seed.verilator.coverage.dat``, to
+``tests`` in the build folder.
+``make coverage`` runs the Verilator half of the regression and then
+``dv/coverage/report.py``, and ``make coverage-report`` runs the report
+alone on the data that ``make test`` left.
+
+.. list-table:: Cost of coverage, measured on a shared 8-core machine
+   :header-rows: 1
+
+   * - step
+     - without coverage
+     - with coverage
+   * - cold build of the Verilator model, processor time
+     - 2,109 s
+     - 2,163 s
+   * - ``incast_8to1_lossless`` seed 3, processor time
+     - 324 s
+     - 274 s
+   * - ``egr_credit`` seed 1, processor time
+     - 232 s
+     - 186 s
+   * - ``random_regression`` seed 1, processor time
+     - 57 s
+     - 45 s
+
+The two builds ran without ccache, partly side by side, and each test ran
+in both builds at the same time, so that both saw the same load.
+The machine was shared with other jobs at a load of about 30 to 40, and an
+earlier run of each test, one after the other, took 285, 195 and 43 s
+without coverage and 214, 127 and 41 s with it.
+The load moved a run's processor time by up to half between repeats, and
+no run with coverage was slower than its pair, so the cost of coverage is
+below what this machine can resolve.
+The build with coverage allocates about 20 MB more memory a run.
+Both builds contain the covergroup of the test plan, so its own cost is
+not in these figures.
+
+The report merges the data files with ``verilator_coverage`` and counts
+Verilator's own points in ``rtl/``.
+A line point is a block of statements, so each arm of an ``if`` or a
+``case`` and each ``always`` body is one point, and a branch point is one
+arm of an ``if`` or of a ``?:`` operator.
+A continuous assignment has no line point, only the branch points of its
+``?:`` operators.
+A point of a module with several instances counts once, and is hit when any
+instance hits it.
+The report prints the line and branch figures of every file, lowest first,
+and of the whole design, every exclusion with its reason, and every cover
+point as hit or missed.
+It lists every uncovered point by file, line and column, and writes the
+merged data and an annotated copy of the RTL to ``coverage`` in the build
+folder.
+It fails when a run of the list left no data file, when the line or the
+branch figure of the whole design is below 90%, when a cover point was
+missed, and when an exclusion does not name exactly one line.
+
+Exclusions are listed in ``dv/coverage/exclude.txt``, one a line: the file,
+the exact text of the line and the reason, separated by tabs.
+Only code that the design cannot reach is excluded, never code that the
+tests merely miss.
+The text is matched rather than the line number, so that an exclusion
+follows its line when the file is edited and fails once the line is gone.
+The file holds no exclusion yet, because deciding that a point cannot be
+reached takes a reading of the RTL that the measurement did not make.
+
+The cover points are the covergroup of ``slb_plan_coverage``
+(``dv/env/slb_plan_coverage.sv``), which the scoreboard samples in every
+clock, once with the inputs and the model state at the start of the clock
+and once after the model has stepped it.
+They read the top-level ports and the reference model's state, never the
+design's internal signals.
+Each point is a condition that the test plan names.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - point and bins
+     - condition
+     - aimed at by
+   * - ``three_admissions_and_release_one_pg``
+     - three admissions of one PG and a release of the same PG in one
+       clock, whose responses 4 clocks later charge both the minimum and
+       the shared pool
+     - ``adm_min_shared_boundary``
+   * - ``commit_in_burst``
+     - a COMMIT write completing in a clock with three admissions, with
+       three admissions in the clock before and the clock after
+     - ``commit_mid_burst``
+   * - ``three_releases_later_lane_underflow``
+     - three releases of one PG in one clock, whose responses 6 clocks
+       later show an underflow on lane 1 or 2 and none on lane 0
+     - ``rel_drain_underflow``
+   * - ``reset_under_traffic``
+     - ``rst_n`` asserted after a ready clock with admissions and releases
+     - ``reset_under_traffic``
+   * - ``first_ready_clock``
+     - an admission, a release and an APB transfer in the first clock with
+       ``ready`` high
+     - ``reset_under_traffic``
+   * - ``reset_in_apb_transfer``: six bins, a write or a read in its setup,
+       first access or second access clock
+     - ``rst_n`` asserted in that clock of the transfer
+     - ``reset_apb_write``, ``reset_apb_read``
+   * - ``pfc_time_on_disabled_class``
+     - an accepted PFC frame with a nonzero time on a class whose enable
+       bit is clear
+     - ``pfc_rx_directed``
+   * - ``zero_time_before_expiry``: ``two_before``, ``one_before``,
+       ``at_expiry``, ``one_after``
+     - a time of zero acting on a running timer two or one clocks before
+       the clock in which the timer would expire, in that clock, or one
+       clock after the expiry
+     - ``pfc_rx_directed``
+   * - ``new_time_before_expiry``: ``one_before``, ``at_expiry``
+     - a nonzero time acting one clock before the expiry, or in the expiry
+       clock
+     - ``pfc_rx_directed``
+   * - ``time_1_load_phase``: ``at_400g_phase_089_to_092``,
+       ``at_50g_phase_0985_up``
+     - a time of 1 loaded at a phase of 0.89 to 0.92 in 2 x 400G, and at
+       0.985 or above in 16 x 50G (DR-1)
+     - ``pfc_rx_storm``
+   * - ``full_pause_to_expiry``: ``at_50g``, ``at_100g``, ``at_400g``
+     - a time of 65,535 loaded in that port mode and run to its expiry
+       without a later load
+     - ``pfc_rx_storm``
+   * - ``storm_with_headroom``: ``recovery_mode``, ``drop_mode``
+     - a watchdog storm in a clock in which some PG holds headroom or
+       global headroom cells in the committed state
+     - ``egr_watchdog``
+   * - ``three_63_cell_releases_at_threshold``
+     - three 63-cell transmitted releases to one eligible queue in one
+       clock, with its reserved credit left exactly at RsvThreshold (DR-4)
+     - ``egr_credit``
+   * - ``xoff_inside_gap``: ``after_xon_frame``, ``after_xoff_frame``
+     - a valid request while the port's gap counter is not zero, after a
+       frame with only XON classes or after one with an XOFF class (DR-2)
+     - ``pfc_xoff_after_xon``, ``pfc_xoff_after_refresh``
+   * - ``flush_on_disabled_port``: ``by_port_enable``, ``by_mode_100g``,
+       ``by_mode_400g``
+     - a flush bit of a port disabled by PORT_ENABLE, by 8 x 100G or by
+       2 x 400G (DR-6)
+     - ``egr_mode_change``, ``adm_bad_len_port_off``
+
 Planted faults
 --------------
 
