@@ -531,8 +531,9 @@ Only code that the design cannot reach is excluded, never code that the
 tests merely miss.
 The text is matched rather than the line number, so that an exclusion
 follows its line when the file is edited and fails once the line is gone.
-The file holds no exclusion yet, because deciding that a point cannot be
-reached takes a reading of the RTL that the measurement did not make.
+The file excludes the constant functions of ``slb_csa.v``, ``slb_sum.v``
+and ``slb_adm_resolve.v``, which compute localparams and generate
+conditions and are run only at elaboration.
 
 The cover points are the covergroup of ``slb_plan_coverage``
 (``dv/env/slb_plan_coverage.sv``), which the scoreboard samples in every
