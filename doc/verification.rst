@@ -524,6 +524,11 @@ The 12 other partitions that hold the clear registers closed at 1.
      - at most 5 steps, every partition closed at 1 or 2
      - equivalent, all 18,252 partitions proved
      - ``make mutant-equiv ID=m004``
+   * - m042
+     - eqy, SAT temporal induction on each of 16,541 partitions
+     - at most 5 steps, every partition closed at 1 or 2
+     - equivalent, all 16,541 partitions proved
+     - ``make mutant-equiv ID=m042``
 
 Two faults that are not equivalent were run through the same flow as
 negative controls, to show that the harness and matching rules expose a
@@ -562,6 +567,81 @@ two designs agree in those clocks.
 A bounded check from reset over 6 clocks, run by hand with the ``sat``
 command of Yosys on the partition of the PG 0 clear, found no difference
 for m004 and a failing trace for each control.
+
+Row m042 (``rtl/slb_pfcrx.v``, ``pfcrx_evt_port_f2 <= pfcrx_end_f1 ?
+pfcrx_port_end_f1 : {PORT_W{1'b0}};`` with ``{PORT_W{1'b1}}`` in place of
+``{PORT_W{1'b0}}``) loads the receive event port with the last port instead
+of port 0 in every clock in which no frame ends.
+The port leaves the parser beside the event strobe, and its only reader in
+``slb_top`` is the register block, which passes it to the statistics block.
+Inside the parser the same register selects the port whose pause timers a
+frame loads.
+Its harness, ``formal/equiv/slb_evt_port_equiv.v``, holds ``slb_pfcrx`` and
+``slb_csr`` with its bank, ECN and statistics blocks at 2 ports and
+2 priorities, wired as in ``slb_top``.
+Every other input of the two units is a free input of the harness, the MAC
+Control stream, the quantum tick and the counter file's values among them.
+Every output of both units except the event port is compared, including the
+pause vector, the event strobe, reason and PAUSE flag, the receive settings,
+the interrupt and the APB read data.
+Nets are matched by name, except the following, which stay inside their
+partitions: the event port and its copies in the register and statistics
+blocks, its decodes (the port select of the timer load and the port hit of
+the statistics), the statistics copy of the strobe with the accept and
+reject terms made from it, and the accepted-frame strobe and per-priority
+load vector of the parser.
+The event strobe is itself compared, so every name it passes through is
+marked sticky in ``formal/equiv/m042.eqy``, and the partition that drives it
+is merged with every partition that reads it.
+Each use of the port is then seen in one partition together with the frame
+end that loaded it.
+
+The proof was last run with ``make mutant-equiv ID=m042 JOBS=4`` on the
+current design, with the row's text still on line 277.
+Every one of the 16,541 partitions was proved, in 21 minutes of wall-clock
+time with 4 jobs on a shared machine, of which 8 went to partitioning.
+Induction was allowed 5 steps and closed at 1 on all but two partitions,
+which closed at 2.
+These are the event strobe, merged with the statistics increments and the
+reject interrupt that read it, and the load phase of the pause timers.
+The four partitions of the timer load (``pfcrx_load_f2``), which also hold
+the port register, closed at 1.
+
+Two faults that are not equivalent were run through the same flow as
+negative controls for m042, each in its own copy of the repository with
+``make mutant-equiv JOBS=2``, and neither is kept in the project.
+The first was added as a row to the copy's mutant table.
+The second is row m042 itself, run on a copy whose statistics block counts
+accepted frames without the event strobe, so that the port is read while
+the strobe is low.
+
+.. list-table:: Negative controls for m042
+   :header-rows: 1
+
+   * - change
+     - effect
+     - result
+   * - row on ``rtl/slb_pfcrx.v`` line 277, ``pfcrx_end_f1 ?
+       pfcrx_port_end_f1`` to ``pfcrx_end_f1 ? {PORT_W{1'b1}}``
+     - every frame loads the pause timers and counts in the statistics of
+       the last port
+     - not proved, 16,535 of 16,540 partitions proved, the 5 that hold the
+       port register undecided after 5 steps
+   * - row m042 on a copy whose ``rtl/slb_csr_stat.v`` line 212 reads
+       ``wire evt_rx_accept = evt_rx_reason_q == RX_REASON_NONE;``
+     - the statistics count an accepted frame on the event port in every
+       clock, strobe or not
+     - not proved, 16,541 of 16,545 partitions proved, the 4 that count
+       accepted PFC and PAUSE frames per port undecided after 5 steps
+
+The two control runs took 27 minutes each, side by side.
+
+As for m004, the first clocks after the initial state are not checked by
+eqy, and row m042 leaves the reset value of the port register unchanged.
+A bounded check from reset over 8 clocks, run by hand with the ``sat``
+command of Yosys on every partition that holds the port register, found no
+difference for m042 and a failing trace for each control, in the
+partitions that eqy left undecided.
 
 Incast test
 -----------
