@@ -92,10 +92,8 @@ test: filelist
 
 # the Verilator half of the regression, then its merged coverage
 coverage: filelist
-	@mkdir -p $(BUILD)
 	@status=0; \
-	VL_BUILD='$(VL_BUILD)' VL_RUN='$(VL_RUN)' SIM2_NAME='$(SIM2_NAME)' SIM2_RUN='$(SIM2_RUN)' \
-	  SIMS=verilator JOBS=$(JOBS) TEST_OUT=$(BUILD)/tests dv/run_tests.sh || status=1; \
+	$(MAKE) --no-print-directory test SIMS=verilator TEST= || status=1; \
 	$(COVERAGE_REPORT) || status=1; \
 	exit $$status
 
