@@ -5,6 +5,9 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan.
 They worked concrete cases through it and reported faults they could show.
 A second review of the plan and the requirements added DR-13 to DR-18.
+A later change put the egress unit's release and credit-return lanes behind a
+register stage, so the eligibility vector reflects one clock less, and its
+review added DR-19 and DR-20, which replace the timing of DR-4.
 The table keeps each failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -45,9 +48,10 @@ that covers it.
      - An eligibility threshold of one largest packet let three 63-cell
        releases in one clock overrun a reserved credit of 63.
      - high
-     - Eligibility uses the credit after every sampled release, and the
-       threshold covers three 63-cell packets.
-     - ``egr_credit``
+     - The threshold covers every release that the vector does not yet
+       reflect, three 63-cell packets with the same-clock credit path and six
+       (378 cells) with the egress register stage.
+     - ``egr_credit``, ``egr_contract``
    * - DR-5
      - A commit moved a PG holding 200 shared cells to another pool, its
        drains left the new pool, and the old pool stayed 200 high.
@@ -152,3 +156,24 @@ that covers it.
        XON or it returns to XOFF, and an owed XON raises a request whenever
        it may be offered.
      - ``pfc_xon_owed``
+   * - DR-19
+     - With the threshold at 378 and the reset reserved credit at 256, no
+       queue is ever eligible on its reserved credit. A class that the
+       partner pauses while its cells fill the port's shared credit, with an
+       empty buffer queue so that the watchdog never fires, starves every
+       other class of the port, and a shared credit of zero leaves the port
+       ineligible from reset.
+     - high
+     - The reserved credit resets to 384 against a threshold of 378, and
+       each credit term takes effect only when its credit is at least its
+       threshold, which firmware must keep.
+     - ``egr_shared_hog``, ``egr_reserved_only``
+   * - DR-20
+     - A return presented in the clock of its consumption, with both applied
+       in one update and returns first, found nothing to repay, raised a
+       false credit error and left up to 189 cells of a queue's reserved use
+       high for good.
+     - medium
+     - Returns take one register more than releases, so a return lands one
+       update after a consumption presented in the same clock.
+     - ``egr_zero_latency_mac``

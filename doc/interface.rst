@@ -623,12 +623,14 @@ All are zero after reset.
 
 A *consumption* is a release presented at *c* with a length of 1 to 63 cells
 that is not a discard, on its egress queue (``rel_req_eg_port``,
-``rel_req_tc``).
+``rel_req_tc``), and is applied in the update of clock *c* + 1.
 A *return* is a credit-return lane presented at *c*, on its port and traffic
-class, and is applied at *c* + 1.
+class, and is applied in the update of clock *c* + 2.
+A return therefore lands one update after a consumption presented in the same
+clock, so a MAC may return cells in the clock it takes them.
 In the update of clock *c*, every queue *q* of a port that is enabled at *c*
-takes RET, the sum of the returns applied at *c*, and CON, the sum of the
-consumptions presented at *c*, and:
+takes RET, the sum of the returns presented at *c* - 2, and CON, the sum of
+the consumptions presented at *c* - 1, and:
 
 1. repays its own borrow first, x = min(RET, B), then its reserved use,
    y = min(RET - x, U\ :sub:`r`), and RET - x - y > 0 is a return underflow;
@@ -643,7 +645,10 @@ A return underflow or a credit overrun in the update of clock *c* is a credit
 error event at *c* + 1.
 Lanes on one queue in one clock add up, so their order does not matter.
 While a port is disabled its U\ :sub:`r`, B and U\ :sub:`s` are held at zero,
-and its consumptions and returns are ignored with no error.
+and the consumptions and returns that an update of a disabled port would apply
+are ignored with no error.
+Releases and returns presented while ``ready`` is low are not taken, and none
+of them is applied after ``ready`` rises.
 The MAC's TX FIFO of a port must be empty, with no return outstanding, before
 the port is enabled again, and R and S\ :sub:`p` should change only while the
 port is disabled.
@@ -657,8 +662,18 @@ update of clock *c*:
 * ``egr_flush`` of *q* is high when its depth in C(c) is not zero and either
   *p* is not enabled at *c*, or *q* is recovering at *c* in drop mode.
 
-Both are low while ``ready`` is low and in the first clock with ``ready``
-high.
+The credit terms of ``egr_eligible`` at *c* + 1 thus account for every
+release presented up to *c* - 1 and every return presented up to *c* - 2,
+while the port-enable, pause and recovery terms, and ``egr_flush``, follow
+clock *c* itself.
+Because U\ :sub:`r` and U\ :sub:`s` are never negative, the reserved term can
+take effect only when R >= RsvThreshold, and the shared term only when
+S\ :sub:`p` >= ShrThreshold.
+A threshold above its credit leaves that term off for good, so firmware must
+keep R >= RsvThreshold for every class that is to send on its reserved credit
+alone.
+Both outputs are low while ``ready`` is low and in the first clock with
+``ready`` high.
 A queue whose port is disabled, by PORT_ENABLE or by the port mode, is
 therefore never eligible and is flushed until it is empty.
 Releases are processed on every port, so the flushed cells leave by discard
@@ -671,11 +686,15 @@ The scheduler's part of the contract is this:
 * while ``egr_flush`` of *q* is high, its packets leave as discard releases,
   which consume no credit.
 
-With RsvThreshold and ShrThreshold at least 189 cells (three releases of 63
-cells, their reset value), a scheduler that keeps the contract never
-overruns a credit, because the vector at *c* already accounts for every
-release before *c*, and at most three releases of 63 cells can be issued in
-*c*.
+The vector at *c* accounts for every release presented up to *c* - 2, so the
+releases of *c* - 1 and *c*, at most six of 63 cells, are not yet in it.
+With RsvThreshold and ShrThreshold at least 378 cells (their reset value), a
+scheduler that keeps the contract never overruns a credit, whether it sends
+on one queue's reserved credit or spreads its releases over the queues of a
+port on the shared credit.
+The reset value of R, 384 cells, is above the reset RsvThreshold, so every
+class of a port can send on its reserved credit while another class of the
+port, paused by the link partner, holds the whole shared credit.
 
 PFC watchdog
 ------------
@@ -846,17 +865,17 @@ whatever the sets.
    * - 0x0054
      - CRD_RSV_SIZE
      - RW
-     - 256
+     - 384
      - [11:0] reserved credit R of every queue, in cells
    * - 0x0058
      - ELIG_RSV_THR
      - RW
-     - 189
+     - 378
      - [11:0] RsvThreshold in cells
    * - 0x005C
      - ELIG_SHR_THR
      - RW
-     - 189
+     - 378
      - [11:0] ShrThreshold in cells
    * - 0x0060
      - WD_CFG
@@ -1178,7 +1197,10 @@ Where requests meet
    * - a frame's load and an expiry
      - one pause timer
      - the load wins, and a time of zero releases the pause at *a* + 1
-   * - returns and consumptions of one clock
+   * - a return and a consumption presented in one clock
+     - one queue or port
+     - the consumption is applied one update before the return
+   * - the returns and consumptions of one update
      - one queue or port
      - the lanes add up, returns are applied first, then consumptions
    * - recovery and a new frame
