@@ -97,9 +97,9 @@ localparam TIMER_W = TIME_W + 2;
 
 // tx fifo credits in cells
 localparam CRD_W = 12;
-localparam CRD_RSV_RESET = 256;
+localparam CRD_RSV_RESET = 384;
 localparam CRD_SHR_RESET = 1024;
-localparam ELIG_THR_RESET = 189;
+localparam ELIG_THR_RESET = 378;
 
 // pfc watchdog
 localparam WD_W = 16;
