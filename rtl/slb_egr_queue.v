@@ -2,15 +2,14 @@ module slb_egr_queue (
   clk,
   rst_n,
   port_en,
-  ret_cells,
-  con_hit,
+  ret_lanes,
   con_lanes,
   rsv_size,
   rsv_thr,
   shr_size,
   repaid,
+  wanted,
   uflow,
-  spill_rows,
   rsv_ok,
   rsv_used,
   borrow
@@ -24,9 +23,8 @@ module slb_egr_queue (
   input wire rst_n;
   input wire port_en;
 
-  // returns presented in this clock, lanes on this queue in this clock
-  input wire [RET_W-1:0] ret_cells;
-  input wire [NUM_LANES-1:0] con_hit;
+  // lanes on this queue in G1, zero where a lane is on another queue
+  input wire [NUM_LANES*LEN_W-1:0] ret_lanes;
   input wire [NUM_LANES*CELL_W-1:0] con_lanes;
 
   // settings
@@ -34,239 +32,118 @@ module slb_egr_queue (
   input wire [CRD_W-1:0] rsv_thr;
   input wire [CRD_W-1:0] shr_size;
 
-  // returns repaid from the borrow, return underflow
+  // share of the port update in G2: cells repaid to the shared credit and cells borrowed
   output wire [RET_W-1:0] repaid;
+  output wire [CON_W-1:0] wanted;
   output wire uflow;
-
-  // cells borrowed, in the row of the last lane on this queue
-  output wire [NUM_LANES*CON_W-1:0] spill_rows;
 
   // R - U_r >= RsvThreshold after the update
   output wire rsv_ok;
 
-  // credits in this clock
+  // credits in G2
   output wire [CRD_W-1:0] rsv_used;
   output wire [CRD_W-1:0] borrow;
 
-  reg [CRD_W-1:0] rsv_used_g1;
-  reg [CRD_W-1:0] borrow_g1;
-  reg [RET_W-1:0] ret_g1;
+  // G1: lane sums
+  wire [RET_W-1:0] ret_sum_g1;
+  wire [CON_W-1:0] con_sum_g1;
+  reg [RET_W-1:0] ret_g2;
+  reg [CON_W-1:0] con_g2;
 
-  // returns: repay the borrow, then the reserved use, the rest is an underflow
-  wire [SUM_W-1:0] ret_wide_g1;
-  wire [SUM_W-1:0] borrow_less_g1;
-  wire [2*SUM_W-1:0] held_rows_g1;
-  wire [SUM_W-1:0] held_g1;
-  wire covered_g1;
-  wire [CRD_W-1:0] rsv_left_g1;
-  wire [CRD_W-1:0] borrow_left_g1;
-
-  assign ret_wide_g1 = {{(SUM_W - RET_W) {1'b0}}, ret_g1};
-
-  slb_prefix_add #(
-    .WIDTH(SUM_W)
-  ) u_borrow_less (
-    .a(widen(borrow_g1)),
-    .b(~ret_wide_g1),
-    .carry_in(1'b1),
-    .sum(borrow_less_g1)
+  slb_lane_sum #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS),
+    .FIELD_W(LEN_W),
+    .SUM_W(RET_W)
+  ) u_ret_sum (
+    .fields(ret_lanes),
+    .sum(ret_sum_g1)
   );
 
-  assign held_rows_g1 = compress(widen(rsv_used_g1), widen(borrow_g1), ~ret_wide_g1);
-
-  slb_prefix_add #(
-    .WIDTH(SUM_W)
-  ) u_held (
-    .a(held_rows_g1[SUM_W-1:0]),
-    .b(held_rows_g1[2*SUM_W-1:SUM_W]),
-    .carry_in(1'b1),
-    .sum(held_g1)
+  slb_lane_sum #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_PRIOS(NUM_PRIOS),
+    .FIELD_W(CELL_W),
+    .SUM_W(CON_W)
+  ) u_con_sum (
+    .fields(con_lanes),
+    .sum(con_sum_g1)
   );
 
-  assign covered_g1 = !borrow_less_g1[SUM_W-1];
-  assign uflow = held_g1[SUM_W-1];
-  assign rsv_left_g1 = covered_g1 ? rsv_used_g1 : (uflow ? {CRD_W{1'b0}} : held_g1[CRD_W-1:0]);
-  assign borrow_left_g1 = covered_g1 ? borrow_less_g1[CRD_W-1:0] : {CRD_W{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_g2 <= {RET_W{1'b0}};
+      con_g2 <= {CON_W{1'b0}};
+    end else begin
+      ret_g2 <= ret_sum_g1;
+      con_g2 <= con_sum_g1;
+    end
+  end
+
+  // G2: returns repay the own borrow first, then the reserved use
+  reg [CRD_W-1:0] rsv_used_g2;
+  reg [CRD_W-1:0] borrow_g2;
+  wire [SUM_W-1:0] ret_wide_g2;
+  wire ret_covered_g2;
+  wire [SUM_W-1:0] held_left_g2;
+  wire [SUM_W-1:0] borrow_kept_g2;
+  wire [SUM_W-1:0] rsv_kept_g2;
+
+  assign ret_wide_g2 = {{(SUM_W - RET_W) {1'b0}}, ret_g2};
+  assign ret_covered_g2 = ret_wide_g2 <= widen(borrow_g2);
+  assign held_left_g2 = widen(rsv_used_g2) + widen(borrow_g2) - ret_wide_g2;
+  assign uflow = held_left_g2[SUM_W-1];
 
   // a borrow below the return fits the return width
-  assign repaid = covered_g1 ? ret_g1 : borrow_g1[RET_W-1:0];
+  assign repaid = ret_covered_g2 ? ret_g2 : borrow_g2[RET_W-1:0];
+  assign borrow_kept_g2 = ret_covered_g2 ? widen(borrow_g2) - ret_wide_g2 : {SUM_W{1'b0}};
+  assign rsv_kept_g2 = ret_covered_g2 ? widen(rsv_used_g2) :
+      (uflow ? {SUM_W{1'b0}} : held_left_g2);
 
-  // reserved credit left after the returns, R - U'
-  wire [SUM_W-1:0] rsv_room_g1;
-  wire rsv_over_g1;
-  wire [CON_W-1:0] avail_g1;
+  // consumptions take the reserved credit first, r = min(CON, max(0, R - U'), and borrow
+  // w = CON - r; CON - R + U' is formed beside R - U' so that w needs no second carry chain
+  wire [SUM_W-1:0] con_wide_g2;
+  wire [SUM_W-1:0] rsv_room_g2;
+  wire [SUM_W-1:0] con_over_g2;
+  wire [SUM_W-1:0] wanted_sum_g2;
 
-  slb_prefix_add #(
-    .WIDTH(SUM_W)
-  ) u_rsv_room (
-    .a(widen(rsv_size)),
-    .b(~widen(rsv_left_g1)),
-    .carry_in(1'b1),
-    .sum(rsv_room_g1)
-  );
+  assign con_wide_g2 = {{(SUM_W - CON_W) {1'b0}}, con_g2};
+  assign rsv_room_g2 = widen(rsv_size) - rsv_kept_g2;
+  assign con_over_g2 = con_wide_g2 + rsv_kept_g2 - widen(rsv_size);
+  assign wanted_sum_g2 = rsv_room_g2[SUM_W-1] ? con_wide_g2 :
+      (con_over_g2[SUM_W-1] ? {SUM_W{1'b0}} : con_over_g2);
+  assign wanted = wanted_sum_g2[CON_W-1:0];
 
-  assign rsv_over_g1 = rsv_room_g1[SUM_W-1];
-  assign avail_g1 = rsv_over_g1 ? {CON_W{1'b0}} :
-      ((|rsv_room_g1[SUM_W-2:CON_W]) ? {CON_W{1'b1}} : rsv_room_g1[CON_W-1:0]);
+  // next credits, U' + r and min(S, B' + w)
+  wire [SUM_W-1:0] rsv_sum_g2;
+  wire [SUM_W-1:0] borrow_sum_g2;
+  wire [SUM_W-1:0] borrow_over_sum_g2;
+  wire [SUM_W-1:0] rsv_left_sum_g2;
+  wire [CRD_W-1:0] rsv_next_g2;
+  wire [CRD_W-1:0] borrow_next_g2;
 
-  // consumptions of this clock, CON kept as two rows
-  wire [SUM_W-1:0] lane_0_g1;
-  wire [SUM_W-1:0] lane_1_g1;
-  wire [SUM_W-1:0] lane_2_g1;
-  wire [2*SUM_W-1:0] con_rows_g1;
+  assign rsv_sum_g2 = rsv_kept_g2 + con_wide_g2 - wanted_sum_g2;
+  assign borrow_sum_g2 = borrow_kept_g2 + wanted_sum_g2;
+  assign borrow_over_sum_g2 = widen(shr_size) - borrow_kept_g2 - wanted_sum_g2;
+  assign rsv_next_g2 = rsv_sum_g2[CRD_W-1:0];
+  assign borrow_next_g2 = borrow_over_sum_g2[SUM_W-1] ? shr_size : borrow_sum_g2[CRD_W-1:0];
 
-  assign lane_0_g1 = {{(SUM_W - CELL_W) {1'b0}}, con_lanes[0+:CELL_W]};
-  assign lane_1_g1 = {{(SUM_W - CELL_W) {1'b0}}, con_lanes[CELL_W+:CELL_W]};
-  assign lane_2_g1 = {{(SUM_W - CELL_W) {1'b0}}, con_lanes[2*CELL_W+:CELL_W]};
-  assign con_rows_g1 = compress(lane_0_g1, lane_1_g1, lane_2_g1);
-
-  // CON - avail: below zero it fits the reserved credit, above it is borrowed; at zero
-  // both branches give the same credits, so only the sign is tested
-  wire [2*SUM_W-1:0] over_rows_g1;
-  wire [SUM_W-1:0] over_g1;
-  wire con_fits_g1;
-  wire [CON_W-1:0] spill_g1;
-
-  assign over_rows_g1 = compress(con_rows_g1[SUM_W-1:0], con_rows_g1[2*SUM_W-1:SUM_W],
-      ~{{(SUM_W - CON_W) {1'b0}}, avail_g1});
-
-  slb_prefix_add #(
-    .WIDTH(SUM_W)
-  ) u_over (
-    .a(over_rows_g1[SUM_W-1:0]),
-    .b(over_rows_g1[2*SUM_W-1:SUM_W]),
-    .carry_in(1'b1),
-    .sum(over_g1)
-  );
-
-  assign con_fits_g1 = over_g1[SUM_W-1];
-  assign spill_g1 = con_fits_g1 ? {CON_W{1'b0}} : over_g1[CON_W-1:0];
-
-  // the port adds one row per lane, so the borrow goes in the row of the last lane here
-  wire [NUM_LANES-1:0] last_lane_g1;
-
-  assign last_lane_g1[2] = con_hit[2];
-  assign last_lane_g1[1] = con_hit[1] && !con_hit[2];
-  assign last_lane_g1[0] = con_hit[0] && !con_hit[1] && !con_hit[2];
-  assign spill_rows = {{CON_W{last_lane_g1[2]}} & spill_g1, {CON_W{last_lane_g1[1]}} & spill_g1,
-      {CON_W{last_lane_g1[0]}} & spill_g1};
-
-  // U_r: U' + CON when it fits, else max(U', R)
-  wire [2*SUM_W-1:0] rsv_rows_g1;
-  wire [SUM_W-1:0] rsv_sum_g1;
-  wire [CRD_W-1:0] rsv_next_g1;
-
-  assign rsv_rows_g1 = compress(con_rows_g1[SUM_W-1:0], con_rows_g1[2*SUM_W-1:SUM_W],
-      widen(rsv_left_g1));
-
-  slb_prefix_add #(
-    .WIDTH(SUM_W)
-  ) u_rsv_sum (
-    .a(rsv_rows_g1[SUM_W-1:0]),
-    .b(rsv_rows_g1[2*SUM_W-1:SUM_W]),
-    .carry_in(1'b0),
-    .sum(rsv_sum_g1)
-  );
-
-  assign rsv_next_g1 = con_fits_g1 ? rsv_sum_g1[CRD_W-1:0] :
-      (rsv_over_g1 ? rsv_left_g1 : rsv_size);
-
-  // B: min(S, B' + w). When CON does not fit, w is taken as CON - avail from the rows of
-  // CON, so that these sums run beside the sign of CON - avail instead of after it.
-  wire [SUM_W-1:0] avail_wide_g1;
-  wire [2*SUM_W-1:0] borrow_rows_a_g1;
-  wire [2*SUM_W-1:0] borrow_rows_b_g1;
-  wire [SUM_W-1:0] borrow_sum_g1;
-  wire [SUM_W-1:0] slack_g1;
-  wire [2*SUM_W-1:0] clamp_rows_a_g1;
-  wire [2*SUM_W-1:0] clamp_rows_b_g1;
-  wire [2*SUM_W-1:0] clamp_rows_g1;
-  wire [SUM_W-1:0] clamp_g1;
-  wire borrow_full_g1;
-  wire [CRD_W-1:0] borrow_next_g1;
-
-  assign avail_wide_g1 = {{(SUM_W - CON_W) {1'b0}}, avail_g1};
-  assign borrow_rows_a_g1 = compress(widen(borrow_left_g1), ~avail_wide_g1,
-      con_rows_g1[SUM_W-1:0]);
-  assign borrow_rows_b_g1 = compress(borrow_rows_a_g1[SUM_W-1:0],
-      borrow_rows_a_g1[2*SUM_W-1:SUM_W] | SUM_ONE, con_rows_g1[2*SUM_W-1:SUM_W]);
-
-  slb_prefix_add #(
-    .WIDTH(SUM_W)
-  ) u_borrow_sum (
-    .a(borrow_rows_b_g1[SUM_W-1:0]),
-    .b(borrow_rows_b_g1[2*SUM_W-1:SUM_W]),
-    .carry_in(1'b0),
-    .sum(borrow_sum_g1)
-  );
-
-  slb_prefix_add #(
-    .WIDTH(SUM_W)
-  ) u_slack (
-    .a(widen(shr_size)),
-    .b(~widen(borrow_left_g1)),
-    .carry_in(1'b1),
-    .sum(slack_g1)
-  );
-
-  assign clamp_rows_a_g1 = compress(widen(shr_size), ~widen(borrow_left_g1), avail_wide_g1);
-  assign clamp_rows_b_g1 = compress(clamp_rows_a_g1[SUM_W-1:0],
-      clamp_rows_a_g1[2*SUM_W-1:SUM_W] | SUM_ONE, ~con_rows_g1[SUM_W-1:0]);
-  assign clamp_rows_g1 = compress(clamp_rows_b_g1[SUM_W-1:0],
-      clamp_rows_b_g1[2*SUM_W-1:SUM_W] | SUM_ONE, ~con_rows_g1[2*SUM_W-1:SUM_W]);
-
-  slb_prefix_add #(
-    .WIDTH(SUM_W)
-  ) u_clamp (
-    .a(clamp_rows_g1[SUM_W-1:0]),
-    .b(clamp_rows_g1[2*SUM_W-1:SUM_W]),
-    .carry_in(1'b1),
-    .sum(clamp_g1)
-  );
-
-  assign borrow_full_g1 = con_fits_g1 ? slack_g1[SUM_W-1] : clamp_g1[SUM_W-1];
-  assign borrow_next_g1 = borrow_full_g1 ? shr_size :
-      (con_fits_g1 ? borrow_left_g1 : borrow_sum_g1[CRD_W-1:0]);
-
-  // R - U_r >= RsvThreshold after the update, from R - RsvThreshold - U' - CON, which is
-  // exact when CON fits; past avail R - U_r is min(0, R - U')
-  wire [2*SUM_W-1:0] thr_rows_a_g1;
-  wire [2*SUM_W-1:0] thr_rows_b_g1;
-  wire [2*SUM_W-1:0] thr_rows_g1;
-  wire [SUM_W-1:0] thr_room_g1;
-
-  assign thr_rows_a_g1 = compress(widen(rsv_size), ~widen(rsv_thr), ~widen(rsv_left_g1));
-  assign thr_rows_b_g1 = compress(thr_rows_a_g1[SUM_W-1:0], thr_rows_a_g1[2*SUM_W-1:SUM_W] | SUM_ONE,
-      ~con_rows_g1[SUM_W-1:0]);
-  assign thr_rows_g1 = compress(thr_rows_b_g1[SUM_W-1:0], thr_rows_b_g1[2*SUM_W-1:SUM_W] | SUM_ONE,
-      ~con_rows_g1[2*SUM_W-1:SUM_W]);
-
-  slb_prefix_add #(
-    .WIDTH(SUM_W)
-  ) u_thr_room (
-    .a(thr_rows_g1[SUM_W-1:0]),
-    .b(thr_rows_g1[2*SUM_W-1:SUM_W] | SUM_ONE),
-    .carry_in(1'b1),
-    .sum(thr_room_g1)
-  );
-
-  assign rsv_ok = !thr_room_g1[SUM_W-1] ||
-      (rsv_thr == {CRD_W{1'b0}} && !rsv_over_g1);
+  // R - U_r - RsvThreshold after the update
+  assign rsv_left_sum_g2 = rsv_room_g2 - con_wide_g2 + wanted_sum_g2 - widen(rsv_thr);
+  assign rsv_ok = !rsv_left_sum_g2[SUM_W-1];
 
   // a disabled port holds its credits at zero
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsv_used_g1 <= {CRD_W{1'b0}};
-      borrow_g1 <= {CRD_W{1'b0}};
-      ret_g1 <= {RET_W{1'b0}};
+      rsv_used_g2 <= {CRD_W{1'b0}};
+      borrow_g2 <= {CRD_W{1'b0}};
     end else begin
-      rsv_used_g1 <= port_en ? rsv_next_g1 : {CRD_W{1'b0}};
-      borrow_g1 <= port_en ? borrow_next_g1 : {CRD_W{1'b0}};
-      ret_g1 <= ret_cells;
+      rsv_used_g2 <= port_en ? rsv_next_g2 : {CRD_W{1'b0}};
+      borrow_g2 <= port_en ? borrow_next_g2 : {CRD_W{1'b0}};
     end
   end
 
-  assign rsv_used = rsv_used_g1;
-  assign borrow = borrow_g1;
+  assign rsv_used = rsv_used_g2;
+  assign borrow = borrow_g2;
 
 endmodule
