@@ -88,22 +88,28 @@ module slb_egr_checker (
   end
 
   // cells held per queue, consumed less returned since the port was last disabled; a
-  // return is applied in the clock after it is presented
+  // consumption is applied in the clock after it is presented and a return two clocks after
   int held[NUM_QUEUES];
-  int pending[NUM_QUEUES];
+  int consumed_due[NUM_QUEUES];
+  int returned_next[NUM_QUEUES];
+  int returned_due[NUM_QUEUES];
   logic [NUM_PORTS-1:0] errored;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         held[q] <= 0;
-        pending[q] <= 0;
+        consumed_due[q] <= 0;
+        returned_next[q] <= 0;
+        returned_due[q] <= 0;
       end
       errored <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        held[q] <= cfg_port_en[q/NUM_PRIOS] ? held[q] + consumed[q] - pending[q] : 0;
-        pending[q] <= returned[q];
+        held[q] <= cfg_port_en[q/NUM_PRIOS] ? held[q] + consumed_due[q] - returned_due[q] : 0;
+        consumed_due[q] <= consumed[q];
+        returned_next[q] <= returned[q];
+        returned_due[q] <= returned_next[q];
       end
       for (int p = 0; p < NUM_PORTS; p++) errored[p] <= cfg_port_en[p] && (errored[p] || evt_crd_err);
     end

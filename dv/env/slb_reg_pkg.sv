@@ -118,9 +118,9 @@ package slb_reg_pkg;
   localparam int REJECT_ETHERTYPE = 4;
   localparam int REJECT_OPCODE = 5;
   localparam int REJECT_MODE = 6;
-  localparam int RST_CRD_RSV_SIZE = 256;
+  localparam int RST_CRD_RSV_SIZE = 384;
   localparam int RST_CRD_SHR_SIZE = 1024;
-  localparam int RST_ELIG_THR = 189;
+  localparam int RST_ELIG_THR = 378;
 
   function automatic bit [15:0] shadow_addr(int port, int prio, bit [15:0] offset);
     return SHADOW_BASE + 16'(port * 'h200) + 16'(prio * 'h20) + offset;

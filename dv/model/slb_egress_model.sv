@@ -69,8 +69,12 @@ class slb_egress_model;
   int used_rsv[];
   int borrow[];
   int used_shr[];
-  int returns_due[];
   bit crd_err_next;
+
+  // lanes in the register stage: consumptions of the clock before, returns of the two before
+  int consumed_due[];
+  int returns_next[];
+  int returns_due[];
 
   // watchdog
   int tick_count;
@@ -113,6 +117,8 @@ class slb_egress_model;
     used_rsv = new[num_queues];
     borrow = new[num_queues];
     used_shr = new[num_ports];
+    consumed_due = new[num_queues];
+    returns_next = new[num_queues];
     returns_due = new[num_queues];
     watch = new[num_queues];
     recover = new[num_queues];
@@ -130,9 +136,9 @@ class slb_egress_model;
 
   function void reset();
     rx_mode = 32'hAAAA_AAAA & port_bits(2);
-    crd_rsv_size = 256;
-    elig_rsv_thr = 189;
-    elig_shr_thr = 189;
+    crd_rsv_size = 384;
+    elig_rsv_thr = 378;
+    elig_shr_thr = 378;
     wd_enable = 0;
     wd_drop = 0;
     wd_tick = 480;
@@ -153,6 +159,8 @@ class slb_egress_model;
       timer_phase[q] = 0;
       used_rsv[q] = 0;
       borrow[q] = 0;
+      consumed_due[q] = 0;
+      returns_next[q] = 0;
       returns_due[q] = 0;
       watch[q] = 0;
       recover[q] = 0;
@@ -371,20 +379,24 @@ class slb_egress_model;
     // stream beat of this clock
     if (pins.rx_tvalid) take_beat(pins);
 
-    // consumptions of this clock and returns presented in the clock before
+    // the update takes the consumptions of the clock before and the returns of the clock
+    // before that, and the lanes of this clock enter the register stage
+    foreach (consumed_due[q]) begin
+      consumed[q] = consumed_due[q];
+      returned_now[q] = returns_due[q];
+      returns_due[q] = returns_next[q];
+      consumed_due[q] = 0;
+      returns_next[q] = 0;
+    end
     for (int k = 0; k < 3; k++) begin
       int q = pins.rel_eg_port[k] * num_prios + pins.rel_tc[k];
       if (!pins.rel_valid[k] || pins.rel_discard[k]) continue;
       if (pins.rel_cells[k] < 1 || pins.rel_cells[k] > 63 || q >= num_queues) continue;
-      consumed[q] += pins.rel_cells[k];
-    end
-    foreach (returns_due[q]) begin
-      returned_now[q] = returns_due[q];
-      returns_due[q] = 0;
+      consumed_due[q] += pins.rel_cells[k];
     end
     for (int k = 0; k < 3; k++) begin
       int q = pins.crd_port[k] * num_prios + pins.crd_tc[k];
-      if (pins.crd_valid[k] && q < num_queues) returns_due[q] += pins.crd_cells[k];
+      if (pins.crd_valid[k] && q < num_queues) returns_next[q] += pins.crd_cells[k];
     end
 
     // credits, then the outputs of the next clock
