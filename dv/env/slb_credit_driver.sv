@@ -24,6 +24,11 @@ class slb_credit_driver;
   // extra cells on a return, to provoke a return underflow
   int overreturn_percent = 0;
 
+  // Started direct, the mac returns what the test's scheduler tells it through return_at(),
+  // down to the clock of the release itself, which the model's log cannot give because it
+  // has a consumption only once the block applies it.
+  longint late_lanes;
+
   // cells in each fifo, by queue, and the port's drain credit
   int fifo[];
   longint drain_credit[];
@@ -64,10 +69,23 @@ class slb_credit_driver;
     model.egress.keep_consumed = 1;
   endfunction
 
+  function void start_direct();
+    enabled = 1;
+    model.egress.keep_consumed = 0;
+  endfunction
+
   function void stop();
     enabled = 0;
     model.egress.keep_consumed = 0;
     clear();
+  endfunction
+
+  // cells of the queue that the mac took, returned at the clock or as soon after as a lane is free
+  function void return_at(longint clock, int q, int cells);
+    due_clock.push_back(clock);
+    due_queue.push_back(q);
+    due_cells.push_back(cells);
+    cells_taken += cells;
   endfunction
 
   function void clear();
@@ -173,6 +191,7 @@ class slb_credit_driver;
         int amount;
         if (due_clock[d] > clock) continue;
         amount = (due_cells[d] > MAX_LANE_CELLS) ? MAX_LANE_CELLS : due_cells[d];
+        if (due_clock[d] < clock) late_lanes++;
         valid[lane] = 1'b1;
         port = slb_adm_driver::place(port, lane, port_w, due_queue[d] / num_prios);
         tc = slb_adm_driver::place(tc, lane, prio_w, due_queue[d] % num_prios);
