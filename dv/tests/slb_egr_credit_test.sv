@@ -101,10 +101,10 @@ class slb_egr_credit_test extends slb_egr_base_test;
     int done = 0;
     int waited = 0;
     set_port_enable(32'hFFFF & ~(32'd1 << PORT));
-    reg_write(REG_CRD_RSV_SIZE, shared ? 0 : 189);
-    reg_write(entry_addr(REG_CRD_SHR_SIZE, PORT), shared ? 189 : 0);
-    reg_write(REG_ELIG_RSV_THR, 189);
-    reg_write(REG_ELIG_SHR_THR, 189);
+    reg_write(REG_CRD_RSV_SIZE, shared ? 0 : 378);
+    reg_write(entry_addr(REG_CRD_SHR_SIZE, PORT), shared ? 378 : 0);
+    reg_write(REG_ELIG_RSV_THR, 378);
+    reg_write(REG_ELIG_SHR_THR, 378);
     set_port_enable(32'hFFFF);
     if (shared) for (int i = 0; i < 3; i++) fill(PORT, i, 63 * rounds);
     else fill(PORT, 0, 3 * 63 * rounds);
@@ -136,7 +136,7 @@ class slb_egr_credit_test extends slb_egr_base_test;
   // the contract and with returns past zero, where errors are expected
   task random_credit(int clocks, int thr_low, int thr_high, int overreturn);
     set_port_enable(32'h0);
-    reg_write(REG_CRD_RSV_SIZE, rng.range(0, 600));
+    reg_write(REG_CRD_RSV_SIZE, rng.range(0, 1200));
     for (int p = 0; p < num_ports; p++) reg_write(entry_addr(REG_CRD_SHR_SIZE, p), rng.range(0, 2000));
     reg_write(REG_ELIG_RSV_THR, rng.range(thr_low, thr_high));
     reg_write(REG_ELIG_SHR_THR, rng.range(thr_low, thr_high));
@@ -167,12 +167,12 @@ class slb_egr_credit_test extends slb_egr_base_test;
     traffic.forget();
     traffic.start_scheduler();
     env.crd.speedup = 24;
-    random_credit(3000, 189, 400, 0);
+    random_credit(3000, 378, 800, 0);
     check(sb.model.egress.credit_errors == 0, "a credit error under the scheduler's contract");
     check(sb.model.egress.consumptions > 20000, "too few cells consumed");
     errors_before = sb.model.egress.credit_errors;
     random_credit(2000, 0, 60, 0);
-    random_credit(2000, 189, 400, 5);
+    random_credit(2000, 378, 800, 5);
     check(sb.model.egress.credit_errors > errors_before, "no credit error with low thresholds and excess returns");
   endtask
 

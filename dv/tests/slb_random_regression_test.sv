@@ -33,8 +33,8 @@ class slb_random_regression_test extends slb_base_test;
     reg_write(REG_WD_RESTORE, 32'(rng.range(0, 120)));
     reg_write(REG_WD_CFG, 32'(rng.chance(50) ? WD_ENABLE : WD_ENABLE | WD_DROP));
     if (rng.chance(30)) begin
-      reg_write(REG_ELIG_RSV_THR, 32'(rng.range(189, 300)));
-      reg_write(REG_ELIG_SHR_THR, 32'(rng.range(189, 600)));
+      reg_write(REG_ELIG_RSV_THR, 32'(rng.range(378, 500)));
+      reg_write(REG_ELIG_SHR_THR, 32'(rng.range(378, 800)));
     end
   endtask
 
