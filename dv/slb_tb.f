@@ -62,6 +62,11 @@ dv/tests/slb_egr_watchdog_test.sv
 dv/tests/slb_egr_credit_test.sv
 dv/tests/slb_egr_mode_change_test.sv
 dv/tests/slb_egr_reset_test.sv
+dv/tests/slb_egr_contract_test.sv
+dv/tests/slb_egr_contract_tight_test.sv
+dv/tests/slb_egr_shared_hog_test.sv
+dv/tests/slb_egr_reserved_only_test.sv
+dv/tests/slb_egr_zero_latency_mac_test.sv
 dv/tests/slb_incast_8to1_ghdrm_test.sv
 dv/tests/slb_test_select.sv
 dv/checkers/slb_cnt_checker.sv

@@ -284,4 +284,277 @@ class slb_egr_base_test extends slb_base_test;
     for (int i = 0; i < limit && !pauses_settled(); i++) wait_clocks(1);
     check(pauses_settled(), $sformatf("pauses still running after %0d clocks", limit));
   endtask
+  // scheduler that keeps the contract
+
+  // packets of queue (port, tc) are charged to pg (SEND_IN_PORT, tc)
+  localparam int SEND_IN_PORT = 1;
+  localparam int SEND_CELLS = 63;
+  localparam int FEED_DELAY = 5;
+
+  // queues served, cells each may still admit, and cells admitted and not yet released
+  int send_queues[$];
+  int feed_budget[int];
+  int feed_target = 1200;
+  int ready_cells[int];
+  int pending_cells[int];
+  longint arrive_clock[$];
+  int arrive_queue[$];
+  int feed_next;
+  int send_next;
+  bit sending;
+  bit scheduler_running;
+
+  // Where the mac is told directly, each release comes back after return_min to return_max
+  // clocks, and the cells of a held queue stay in the mac until the test returns them.
+  bit direct_returns;
+  int return_min;
+  int return_max;
+  bit hold_queue[int];
+  int held_by_mac[int];
+
+  longint sent_cells[int];
+  int peak_queues[$];
+  longint full_clocks;
+  longint blocked_lanes;
+  int peak_rsv_used;
+  int peak_borrow;
+  int peak_shr_used;
+
+  // the clocks after the scoreboard's step decide the lanes of the next clock
+  task start_contract_scheduler();
+    if (scheduler_running) return;
+    scheduler_running = 1;
+    fork
+      contract_scheduler();
+    join_none
+  endtask
+
+  task contract_scheduler();
+    forever begin
+      @(env.sb.stepped);
+      if (vif.rst_n !== 1'b1) continue;
+      track_peaks();
+      while (arrive_clock.size() > 0 && arrive_clock[0] <= now()) begin
+        int q = arrive_queue.pop_front();
+        void'(arrive_clock.pop_front());
+        pending_cells[q] -= SEND_CELLS;
+        ready_cells[q] += SEND_CELLS;
+      end
+      feed_admissions(now() + 1);
+      if (sending) send_releases(now() + 1);
+    end
+  endtask
+
+  function void track_peaks();
+    foreach (peak_queues[i]) begin
+      int q = peak_queues[i];
+      int p = q / num_prios;
+      if (sb.model.egress.credit_used(q) > peak_rsv_used) peak_rsv_used = sb.model.egress.credit_used(q);
+      if (sb.model.egress.credit_borrow(q) > peak_borrow) peak_borrow = sb.model.egress.credit_borrow(q);
+      if (sb.model.egress.shared_used(p) > peak_shr_used) peak_shr_used = sb.model.egress.shared_used(p);
+    end
+  endfunction
+
+  // 63-cell admissions, round robin over the queues that have budget and room
+  function void feed_admissions(longint clock);
+    int lanes = 0;
+    for (int k = 0; k < 3; k++) begin
+      for (int tries = 0; tries < send_queues.size(); tries++) begin
+        int q = send_queues[feed_next % send_queues.size()];
+        int tc = q % num_prios;
+        feed_next++;
+        if (feed_budget[q] < SEND_CELLS || ready_cells[q] + pending_cells[q] >= feed_target) continue;
+        env.adm.put(clock, lanes, adm_item(SEND_IN_PORT, tc, q / num_prios, tc, SEND_CELLS));
+        feed_budget[q] -= SEND_CELLS;
+        pending_cells[q] += SEND_CELLS;
+        arrive_clock.push_back(clock + FEED_DELAY);
+        arrive_queue.push_back(q);
+        lanes++;
+        break;
+      end
+    end
+  endfunction
+
+  // up to three 63-cell transmitted releases, each to a queue that is eligible in the clock
+  function void send_releases(longint clock);
+    slb_egress_model egress = sb.model.egress;
+    int lanes = 0;
+    for (int k = 0; k < 3; k++) begin
+      bit waiting = 0;
+      for (int tries = 0; tries < send_queues.size(); tries++) begin
+        int q = send_queues[send_next % send_queues.size()];
+        int tc = q % num_prios;
+        send_next++;
+        if (ready_cells[q] < SEND_CELLS) continue;
+        if (!egress.eligible[q]) begin
+          waiting = 1;
+          continue;
+        end
+        env.rel.put(clock, lanes, rel_item(SEND_IN_PORT, tc, q / num_prios, tc, SEND_CELLS));
+        ready_cells[q] -= SEND_CELLS;
+        sent_cells[q] += SEND_CELLS;
+        if (direct_returns && hold_queue[q]) held_by_mac[q] += SEND_CELLS;
+        else if (direct_returns) env.crd.return_at(clock + rng.range(return_min, return_max), q, SEND_CELLS);
+        lanes++;
+        waiting = 0;
+        break;
+      end
+      if (waiting) blocked_lanes++;
+    end
+    if (lanes == 3) full_clocks++;
+  endfunction
+
+  // serves the queues until each has admitted and released its budget
+  task serve(int queues[$], int cells_each, int limit = 40000);
+    int waited = 0;
+    send_queues = queues;
+    foreach (queues[i]) begin
+      peak_queues.push_back(queues[i]);
+      feed_budget[queues[i]] = cells_each - cells_each % SEND_CELLS;
+      if (!ready_cells.exists(queues[i])) ready_cells[queues[i]] = 0;
+      if (!pending_cells.exists(queues[i])) pending_cells[queues[i]] = 0;
+      if (!sent_cells.exists(queues[i])) sent_cells[queues[i]] = 0;
+      if (!hold_queue.exists(queues[i])) hold_queue[queues[i]] = 0;
+      if (!held_by_mac.exists(queues[i])) held_by_mac[queues[i]] = 0;
+    end
+    start_contract_scheduler();
+    sending = 1;
+    while (!served() && waited++ < limit) wait_clocks(1);
+    check(served(), $sformatf("queues not served after %0d clocks", limit));
+    sending = 0;
+    send_queues.delete();
+    wait_until(env.rel.last_clock());
+    wait_clocks(8);
+  endtask
+
+  function bit served();
+    foreach (send_queues[i]) begin
+      int q = send_queues[i];
+      if (feed_budget[q] >= SEND_CELLS || pending_cells[q] > 0 || ready_cells[q] >= SEND_CELLS) return 0;
+    end
+    return 1;
+  endfunction
+
+  function void clear_peaks();
+    peak_queues.delete();
+    peak_rsv_used = 0;
+    peak_borrow = 0;
+    peak_shr_used = 0;
+  endfunction
+
+  // the mac sends what it held of the queue, up to 255 cells a lane
+  task release_held(int q);
+    int left = held_by_mac[q];
+    hold_queue[q] = 0;
+    held_by_mac[q] = 0;
+    while (left > 0) begin
+      int cells = (left > 255) ? 255 : left;
+      env.crd.return_at(now() + 1, q, cells);
+      left -= cells;
+      wait_clocks(1);
+    end
+  endtask
+
+  // The reserved term of the eligibility rule, kept from the ports alone. The vector at c + 1
+  // counts the consumptions up to c - 1 and the returns up to c - 2, so a queue of an enabled
+  // port that is not paused, whose own cells outstanding by that count leave at least
+  // RsvThreshold of R, must be eligible, whatever the shared credit of its port.
+  int reserved_watch[$];
+  int watch_rsv_size;
+  int watch_rsv_thr;
+  int outstanding[int];
+  int consumed_last[int];
+  int returned_last[int];
+  int returned_before[int];
+  longint reserved_checks;
+  bit watching_reserved;
+
+  task watch_reserved(int queues[$], int rsv_size, int rsv_thr);
+    reserved_watch = queues;
+    watch_rsv_size = rsv_size;
+    watch_rsv_thr = rsv_thr;
+    foreach (queues[i]) begin
+      outstanding[queues[i]] = 0;
+      consumed_last[queues[i]] = 0;
+      returned_last[queues[i]] = 0;
+      returned_before[queues[i]] = 0;
+    end
+    if (watching_reserved) return;
+    watching_reserved = 1;
+    fork
+      reserved_watcher();
+    join_none
+  endtask
+
+  task reserved_watcher();
+    int consumed_now[int];
+    int returned_now[int];
+    forever begin
+      @(env.clock_sampled);
+      if (reserved_watch.size() == 0 || vif.ready !== 1'b1) continue;
+      consumed_now.delete();
+      returned_now.delete();
+      foreach (reserved_watch[i]) begin
+        int q = reserved_watch[i];
+        consumed_now[q] = 0;
+        returned_now[q] = 0;
+        if (watch_rsv_size - outstanding[q] >= watch_rsv_thr) begin
+          reserved_checks++;
+          check(vif.egr_eligible[q] === 1'b1,
+                $sformatf("queue %0d.%0d not eligible at clock %0d with %0d cells outstanding of %0d", q / num_prios,
+                          q % num_prios, now(), outstanding[q], watch_rsv_size));
+        end
+      end
+      for (int k = 0; k < 3; k++) begin
+        int q = sb.field(32'(vif.rel_req_eg_port), k, sb.port_w) * num_prios + sb.field(32'(vif.rel_req_tc), k, sb.prio_w);
+        int cells = sb.field(32'(vif.rel_req_cells), k, 8);
+        if (vif.rel_req_valid[k] === 1'b1 && vif.rel_req_discard[k] === 1'b0 && cells >= 1 && cells <= 63 &&
+            consumed_now.exists(q))
+          consumed_now[q] += cells;
+        q = sb.field(32'(vif.crd_ret_port), k, sb.port_w) * num_prios + sb.field(32'(vif.crd_ret_tc), k, sb.prio_w);
+        if (vif.crd_ret_valid[k] === 1'b1 && returned_now.exists(q)) returned_now[q] += sb.field(32'(vif.crd_ret_cells), k, 8);
+      end
+      foreach (reserved_watch[i]) begin
+        int q = reserved_watch[i];
+        outstanding[q] += consumed_last[q] - returned_before[q];
+        consumed_last[q] = consumed_now[q];
+        returned_before[q] = returned_last[q];
+        returned_last[q] = returned_now[q];
+      end
+    end
+  endtask
+
+  // irq with only the credit-error cause enabled must stay low
+  bit watching_irq;
+  longint irq_high_clocks;
+  longint first_irq_clock = -1;
+
+  task watch_irq();
+    if (watching_irq) return;
+    watching_irq = 1;
+    fork
+      forever begin
+        @(env.clock_sampled);
+        if (vif.irq === 1'b1) begin
+          irq_high_clocks++;
+          if (first_irq_clock < 0) first_irq_clock = now();
+        end
+      end
+    join_none
+  endtask
+
+  // every credit register of the port, each compared with the model by the scoreboard and
+  // with the value the test expects when it gives one
+  task read_port_credits(int port, int want = -1);
+    bit [31:0] data;
+    reg_read(entry_addr(REG_CRD_SHR_USED, port), data);
+    if (want >= 0) check(data[11:0] == want, $sformatf("port %0d shared use reads %0d, expected %0d", port, data[11:0], want));
+    for (int i = 0; i < num_prios; i++) begin
+      reg_read(crd_used_addr(port * num_prios + i), data);
+      if (want >= 0)
+        check(data[11:0] == want && data[27:16] == want,
+              $sformatf("queue %0d.%0d credit reads used %0d borrow %0d, expected %0d", port, i, data[11:0],
+                        data[27:16], want));
+    end
+  endtask
 endclass

@@ -137,6 +137,26 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_egr_reset_test t = new(name, env, seed);
       test = t;
     end
+    "egr_contract": begin
+      slb_egr_contract_test t = new(name, env, seed);
+      test = t;
+    end
+    "egr_contract_tight": begin
+      slb_egr_contract_tight_test t = new(name, env, seed);
+      test = t;
+    end
+    "egr_shared_hog": begin
+      slb_egr_shared_hog_test t = new(name, env, seed);
+      test = t;
+    end
+    "egr_reserved_only": begin
+      slb_egr_reserved_only_test t = new(name, env, seed);
+      test = t;
+    end
+    "egr_zero_latency_mac": begin
+      slb_egr_zero_latency_mac_test t = new(name, env, seed);
+      test = t;
+    end
     "incast_8to1_ghdrm": begin
       slb_incast_8to1_ghdrm_test t = new(name, env, seed);
       test = t;
