@@ -14,8 +14,9 @@ class slb_egr_contract_test extends slb_egr_base_test;
   task credit_reader();
     bit [31:0] data;
     while (reading) begin
+      int q = (send_queues.size() > 0) ? send_queues[rng.range(0, send_queues.size() - 1)] : PORT * num_prios;
       reg_read(entry_addr(REG_CRD_SHR_USED, PORT), data);
-      reg_read(crd_used_addr(PORT * num_prios + rng.range(0, num_prios - 1)), data);
+      reg_read(crd_used_addr(q), data);
       credit_reads += 2;
     end
   endtask
@@ -72,19 +73,19 @@ class slb_egr_contract_test extends slb_egr_base_test;
     // one queue on a reserved credit equal to the threshold, with no shared credit to borrow
     credits(BOUND, 0);
     single.push_back(PORT * num_prios + 2);
-    one_phase("reserved", single, 12000);
+    one_phase("reserved", single, 24000);
     check(peak_rsv_used == BOUND, $sformatf("reserved use peaked at %0d, not at the bound %0d", peak_rsv_used, BOUND));
     check(peak_borrow == 0 && peak_shr_used == 0, "a borrow on the reserved credit alone");
 
     // the eight queues of the port on a shared credit equal to the threshold, with no reserved one
     credits(0, BOUND);
     for (int i = 0; i < num_prios; i++) spread.push_back(PORT * num_prios + i);
-    one_phase("shared", spread, 1500);
+    one_phase("shared", spread, 3000);
     check(peak_shr_used == BOUND, $sformatf("shared use peaked at %0d, not at the bound %0d", peak_shr_used, BOUND));
 
     // both credits at their reset sizes
     credits(RST_CRD_RSV_SIZE, RST_CRD_SHR_SIZE);
-    one_phase("reset credits", spread, 1500);
+    one_phase("reset credits", spread, 2000);
   endtask
 
   virtual task end_checks();
