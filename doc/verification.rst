@@ -53,7 +53,9 @@ The environment (``dv/env``) contains these parts:
      - one TX FIFO per queue, filled by the transmitted releases the
        block took and drained at the port speed (``speedup`` multiplies
        it), returning the cells on the three credit-return lanes after a
-       random delay; a disabled port's FIFO is discarded
+       random delay; a disabled port's FIFO is discarded; started direct,
+       it returns cells at the clocks the test gives instead, down to the
+       clock of the release itself
    * - ``slb_rand``
      - a seeded generator, so that both simulators draw the same stimulus
 
@@ -420,8 +422,8 @@ with assertions on.
        returns ignored with no error, and the port back in 16 x 50G with full
        credit; three 63-cell releases to one queue in
        each clock in which it is eligible with its reserved credit exactly
-       at the threshold of 189, and one 63-cell release to each of three
-       priorities with 189 shared cells and no reserved credit, 12 rounds
+       at the threshold of 378, and one 63-cell release to each of three
+       priorities with 378 shared cells and no reserved credit, 12 rounds
        each; random traffic under the scheduler's contract on every port
        with random credits, thresholds and return delays and no credit
        error, then thresholds below the contract and excess returns, where
@@ -440,6 +442,49 @@ with assertions on.
        beat is taken in the first clock with ``ready`` high, together with a
        credit return on a random lane; the watchdog in drop mode
      - Clock and reset, PFC receive, Egress credits and eligibility
+   * - ``egr_contract``
+     - a scheduler that keeps the contract issues three 63-cell releases
+       in every clock in which the vector allows them, first to one queue
+       whose reserved credit equals the threshold of 378 with no shared
+       credit, then over the eight queues of the port on a shared credit of
+       378 with no reserved credit, then at the reset credits, with return
+       rates and delays drawn again every 100 clocks; the reset thresholds
+       read as 378, the peak reserved and shared use reach 378 exactly, the
+       vector holds releases back, no credit error occurs, ``irq`` with
+       only the credit-error cause enabled stays low, and the port's credit
+       registers, read throughout, are zero after the drain
+     - Egress credits and eligibility, DR-4
+   * - ``egr_contract_tight``
+     - six 63-cell releases in the first two clocks in which the queues
+       are eligible, on a reserved credit alone and on a shared credit
+       alone, each with the credit and its threshold at 378 and then at
+       377; at 378 neither the model nor ``irq`` shows a credit error, at
+       377 the model has one and ``irq`` rises
+     - Egress credits and eligibility, DR-4
+   * - ``egr_shared_hog``
+     - class 3 of a port sends until its reserved credit and the port's
+       shared credit no longer cover the threshold while the MAC keeps its
+       cells, a PFC frame then pauses it, and class 5 sends at full rate on
+       its reserved credit with returns 0 to 6 clocks after each release;
+       class 3 is never eligible, class 5 is eligible in every clock in
+       which its own cells outstanding, counted from the ports, leave 378
+       of its 384 reserved cells, and it sends all its packets
+     - Egress credits and eligibility, DR-19
+   * - ``egr_reserved_only``
+     - a port with a shared credit of zero at the reset reserved credit
+       and thresholds (read back as 384, 378 and 378), every class
+       eligible two clocks after the port is enabled, then traffic on its
+       eight queues with random returns; every class sends, no borrow,
+       shared use or credit error occurs, the reserved-term check from the
+       ports holds, and the credits read zero after the drain
+     - Egress credits and eligibility, DR-19
+   * - ``egr_zero_latency_mac``
+     - a MAC that returns every release on a credit-return lane in the
+       clock of the release, at three 63-cell releases a clock to one queue
+       and then over the eight queues of a port; the vector never holds a
+       release back, no credit error occurs, and CRD_USED and CRD_SHR_USED
+       of every queue and port read zero after the drain
+     - Egress credits and eligibility, Where requests meet, DR-20
 
 Regression runs
 ---------------
@@ -1308,10 +1353,10 @@ A short history of the last six clocks gives the responses at *t* + 4 and
        pause timer per queue with its run flag, signed count and load phase
        (``dv/model/slb_egress_model.sv``)
    * - egress credits and eligibility
-     - reserved use, borrow and shared use with returns applied one clock
-       after they are presented, the credit error of the next clock, the
-       eligible and flush vectors of the next clock, and the log of
-       consumptions the credit driver reads
+     - reserved use, borrow and shared use with consumptions applied one
+       clock after they are presented and returns two clocks after, the
+       credit error of the next clock, the eligible and flush vectors of
+       the next clock, and the log of consumptions the credit driver reads
    * - PFC watchdog
      - the tick counter, the watch and recovery counts, storms and their
        events of the next clock
