@@ -141,10 +141,9 @@ module slb_egr (
   endgenerate
 
   // per-queue lane sums and credits
-  wire [NUM_QUEUES*RET_W-1:0] egr_repaid_g2;
+  wire [NUM_QUEUES*SUM_W-1:0] egr_repaid_neg_g2;
   wire [NUM_QUEUES*CON_W-1:0] egr_wanted_g2;
   wire [NUM_QUEUES-1:0] egr_uflow_g2;
-  wire [NUM_QUEUES-1:0] egr_rsv_ok_g2;
 
   generate
     for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue
@@ -173,12 +172,10 @@ module slb_egr (
         .ret_lanes(ret_lanes),
         .con_lanes(con_lanes),
         .rsv_size(cfg_crd_rsv_size),
-        .rsv_thr(cfg_elig_rsv_thr),
         .shr_size(cfg_crd_shr_size[QUEUE_PORT*CRD_W+:CRD_W]),
-        .repaid(egr_repaid_g2[queue*RET_W+:RET_W]),
+        .repaid_neg(egr_repaid_neg_g2[queue*SUM_W+:SUM_W]),
         .wanted(egr_wanted_g2[queue*CON_W+:CON_W]),
         .uflow(egr_uflow_g2[queue]),
-        .rsv_ok(egr_rsv_ok_g2[queue]),
         .rsv_used(rsv_used[queue*CRD_W+:CRD_W]),
         .borrow(borrow[queue*CRD_W+:CRD_W])
       );
@@ -186,66 +183,127 @@ module slb_egr (
   endgenerate
 
   // G2: shared credit of each port, U_s = min(S, max(0, U_s - X) + W), where X and W are
-  // the cells repaid and borrowed by the queues of the port
-  reg [NUM_PORTS*CRD_W-1:0] egr_shr_used_g2;
-  wire [NUM_PORTS-1:0] egr_shr_ok_g2;
-  wire [NUM_PORTS-1:0] egr_error_g2;
+  // the cells repaid and borrowed by the queues of the port. W does not fit in the clock
+  // through its carry chain and the compare with S, so the update registers max(0, U_s - X),
+  // W in carry-save form and S, and U_s and the overrun are formed from these registers in
+  // the next clock.
+  reg [NUM_PORTS*SUM_W-1:0] egr_shr_kept_g2;
+  reg [NUM_PORTS*SUM_W-1:0] egr_wanted_row_g2;
+  reg [NUM_PORTS*SUM_W-1:0] egr_wanted_carry_g2;
+  reg [NUM_PORTS*CRD_W-1:0] egr_shr_size_g2;
+  wire [NUM_PORTS*SUM_W-1:0] egr_shr_sum_g2;
+  wire [NUM_PORTS*CRD_W-1:0] egr_shr_used_g2;
+  wire [NUM_PORTS-1:0] egr_shr_over_g3;
+  wire [NUM_PORTS-1:0] egr_uflow_any_g2;
 
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
-      wire [SUM_W-1:0] shr_size = widen(cfg_crd_shr_size[port*CRD_W+:CRD_W]);
-      wire [SUM_W-1:0] shr_held = widen(egr_shr_used_g2[port*CRD_W+:CRD_W]);
-      reg [SUM_W-1:0] repaid_sum;
+      wire [SUM_W-1:0] shr_size = widen(egr_shr_size_g2[port*CRD_W+:CRD_W]);
+      wire [SUM_W-1:0] shr_sum;
+      wire [SUM_W-1:0] shr_over_sum;
+
+      slb_sum #(
+        .NUM_TERMS(3),
+        .WIDTH(SUM_W)
+      ) u_shr_sum (
+        .terms({
+          egr_wanted_carry_g2[port*SUM_W+:SUM_W],
+          egr_wanted_row_g2[port*SUM_W+:SUM_W],
+          egr_shr_kept_g2[port*SUM_W+:SUM_W]
+        }),
+        .total(shr_sum)
+      );
+
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_shr_over (
+        .a(shr_size),
+        .b(~shr_sum),
+        .carry_in(1'b1),
+        .sum(shr_over_sum)
+      );
+
+      assign egr_shr_sum_g2[port*SUM_W+:SUM_W] = shr_sum;
+      assign egr_shr_over_g3[port] = shr_over_sum[SUM_W-1];
+      assign egr_shr_used_g2[port*CRD_W+:CRD_W] = egr_shr_over_g3[port] ?
+          egr_shr_size_g2[port*CRD_W+:CRD_W] : shr_sum[CRD_W-1:0];
+
+      // U_s - X, formed from the registered terms of U_s and the negated repaid counts, and
+      // from S where the last update overran, so that it does not wait for U_s
+      reg [(NUM_PRIOS+3)*SUM_W-1:0] left_terms;
+      reg [(NUM_PRIOS+1)*SUM_W-1:0] full_terms;
+      reg [NUM_PRIOS*SUM_W-1:0] wanted_terms;
+      wire [SUM_W-1:0] shr_left;
+      wire [SUM_W-1:0] full_left;
       wire [SUM_W-1:0] shr_kept;
-      wire [SUM_W-1:0] shr_free;
-      reg [SUM_W-1:0] shr_sum;
-      reg [SUM_W-1:0] shr_over_sum;
-      reg [SUM_W-1:0] shr_left_sum;
-      wire over;
-      wire [CRD_W-1:0] shr_next;
+      wire [SUM_W-1:0] wanted_row;
+      wire [SUM_W-1:0] wanted_carry;
       integer i;
 
       always @(*) begin
-        repaid_sum = {SUM_W{1'b0}};
+        left_terms[NUM_PRIOS*SUM_W+:SUM_W] = egr_shr_kept_g2[port*SUM_W+:SUM_W];
+        left_terms[(NUM_PRIOS+1)*SUM_W+:SUM_W] = egr_wanted_row_g2[port*SUM_W+:SUM_W];
+        left_terms[(NUM_PRIOS+2)*SUM_W+:SUM_W] = egr_wanted_carry_g2[port*SUM_W+:SUM_W];
+        full_terms[NUM_PRIOS*SUM_W+:SUM_W] = shr_size;
         for (i = 0; i < NUM_PRIOS; i = i + 1) begin
-          repaid_sum = repaid_sum +
-              {{(SUM_W - RET_W) {1'b0}}, egr_repaid_g2[(port*NUM_PRIOS+i)*RET_W+:RET_W]};
-        end
-      end
-
-      assign shr_kept = shr_held > repaid_sum ? shr_held - repaid_sum : {SUM_W{1'b0}};
-      assign shr_free = shr_size - shr_kept;
-
-      // U_s + W, S - U_s - W and S - U_s - W - ShrThreshold, each one sum over the queues
-      always @(*) begin
-        shr_sum = shr_kept;
-        shr_over_sum = shr_free;
-        shr_left_sum = shr_free - widen(cfg_elig_shr_thr);
-        for (i = 0; i < NUM_PRIOS; i = i + 1) begin
-          shr_sum = shr_sum +
-              {{(SUM_W - CON_W) {1'b0}}, egr_wanted_g2[(port*NUM_PRIOS+i)*CON_W+:CON_W]};
-          shr_over_sum = shr_over_sum -
-              {{(SUM_W - CON_W) {1'b0}}, egr_wanted_g2[(port*NUM_PRIOS+i)*CON_W+:CON_W]};
-          shr_left_sum = shr_left_sum -
+          left_terms[i*SUM_W+:SUM_W] = egr_repaid_neg_g2[(port*NUM_PRIOS+i)*SUM_W+:SUM_W];
+          full_terms[i*SUM_W+:SUM_W] = egr_repaid_neg_g2[(port*NUM_PRIOS+i)*SUM_W+:SUM_W];
+          wanted_terms[i*SUM_W+:SUM_W] =
               {{(SUM_W - CON_W) {1'b0}}, egr_wanted_g2[(port*NUM_PRIOS+i)*CON_W+:CON_W]};
         end
       end
 
-      assign over = shr_over_sum[SUM_W-1];
-      assign shr_next = over ? cfg_crd_shr_size[port*CRD_W+:CRD_W] : shr_sum[CRD_W-1:0];
+      slb_sum #(
+        .NUM_TERMS(NUM_PRIOS + 3),
+        .WIDTH(SUM_W)
+      ) u_shr_left (
+        .terms(left_terms),
+        .total(shr_left)
+      );
 
-      // a zero threshold is always met, because U_s never passes S
-      assign egr_shr_ok_g2[port] = cfg_elig_shr_thr == {CRD_W{1'b0}} || !shr_left_sum[SUM_W-1];
-      assign egr_error_g2[port] = cfg_port_en[port] &&
-          (over || (|egr_uflow_g2[port*NUM_PRIOS+:NUM_PRIOS]));
+      slb_sum #(
+        .NUM_TERMS(NUM_PRIOS + 1),
+        .WIDTH(SUM_W)
+      ) u_full_left (
+        .terms(full_terms),
+        .total(full_left)
+      );
 
+      // W
+      slb_csa #(
+        .NUM_TERMS(NUM_PRIOS),
+        .WIDTH(SUM_W)
+      ) u_wanted_csa (
+        .terms(wanted_terms),
+        .sum(wanted_row),
+        .carry(wanted_carry)
+      );
+
+      // max(0, U_s - X)
+      wire [SUM_W-1:0] used_left = egr_shr_over_g3[port] ? full_left : shr_left;
+
+      assign shr_kept = used_left[SUM_W-1] ? {SUM_W{1'b0}} : used_left;
+
+      assign egr_uflow_any_g2[port] = cfg_port_en[port] &&
+          (|egr_uflow_g2[port*NUM_PRIOS+:NUM_PRIOS]);
+
+      // a disabled port holds its shared use at zero
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          egr_shr_used_g2[port*CRD_W+:CRD_W] <= {CRD_W{1'b0}};
+          egr_shr_kept_g2[port*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+          egr_wanted_row_g2[port*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+          egr_wanted_carry_g2[port*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+          egr_shr_size_g2[port*CRD_W+:CRD_W] <= {CRD_W{1'b0}};
         end else if (!cfg_port_en[port]) begin
-          egr_shr_used_g2[port*CRD_W+:CRD_W] <= {CRD_W{1'b0}};
+          egr_shr_kept_g2[port*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+          egr_wanted_row_g2[port*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+          egr_wanted_carry_g2[port*SUM_W+:SUM_W] <= {SUM_W{1'b0}};
+          egr_shr_size_g2[port*CRD_W+:CRD_W] <= {CRD_W{1'b0}};
         end else begin
-          egr_shr_used_g2[port*CRD_W+:CRD_W] <= shr_next;
+          egr_shr_kept_g2[port*SUM_W+:SUM_W] <= shr_kept;
+          egr_wanted_row_g2[port*SUM_W+:SUM_W] <= wanted_row;
+          egr_wanted_carry_g2[port*SUM_W+:SUM_W] <= wanted_carry;
+          egr_shr_size_g2[port*CRD_W+:CRD_W] <= cfg_crd_shr_size[port*CRD_W+:CRD_W];
         end
       end
     end
@@ -279,49 +337,110 @@ module slb_egr (
     .evt_storm(evt_storm)
   );
 
-  // G3: eligibility terms, flush and credit errors, with the terms and the per-port errors
-  // combined behind the registers
+  // G3: eligibility, flush and credit errors. The credit terms of eligibility are compared
+  // behind the credit registers, with the settings of the update clock registered as
+  // R - RsvThreshold and S - ShrThreshold.
   reg [NUM_QUEUES-1:0] egr_open_g3;
-  reg [NUM_QUEUES-1:0] egr_rsv_ok_g3;
-  reg [NUM_PORTS-1:0] egr_shr_ok_g3;
   reg [NUM_QUEUES-1:0] egr_flush_g3;
-  reg [NUM_PORTS-1:0] egr_crd_err_g3;
+  reg [NUM_PORTS-1:0] egr_uflow_g3;
+  reg [SUM_W-1:0] egr_rsv_room_g3;
+  reg [NUM_PORTS*SUM_W-1:0] egr_shr_room_g3;
+  reg egr_shr_thr_zero_g3;
   wire [NUM_QUEUES-1:0] egr_open_g2;
   wire [NUM_QUEUES-1:0] egr_flush_g2;
-  wire [NUM_QUEUES-1:0] egr_eligible_g3;
+  wire [SUM_W-1:0] egr_rsv_room_g2;
+  wire [NUM_PORTS*SUM_W-1:0] egr_shr_room_g2;
+  wire [NUM_QUEUES-1:0] egr_rsv_ok_g3;
+  wire [NUM_PORTS-1:0] egr_shr_ok_g3;
+
+  slb_prefix_add #(
+    .WIDTH(SUM_W)
+  ) u_rsv_room (
+    .a(widen(cfg_crd_rsv_size)),
+    .b(~widen(cfg_elig_rsv_thr)),
+    .carry_in(1'b1),
+    .sum(egr_rsv_room_g2)
+  );
+
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_shr_ok
+      wire [SUM_W-1:0] shr_left;
+
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_shr_room (
+        .a(widen(cfg_crd_shr_size[port*CRD_W+:CRD_W])),
+        .b(~widen(cfg_elig_shr_thr)),
+        .carry_in(1'b1),
+        .sum(egr_shr_room_g2[port*SUM_W+:SUM_W])
+      );
+
+      // S - U_s >= ShrThreshold, which a zero threshold always meets, because U_s never
+      // passes S
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_shr_left (
+        .a(egr_shr_room_g3[port*SUM_W+:SUM_W]),
+        .b(~egr_shr_sum_g2[port*SUM_W+:SUM_W]),
+        .carry_in(1'b1),
+        .sum(shr_left)
+      );
+
+      assign egr_shr_ok_g3[port] = egr_shr_thr_zero_g3 || !shr_left[SUM_W-1];
+    end
+  endgenerate
 
   generate
     for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_out
       wire port_en = cfg_port_en[queue/NUM_PRIOS];
       wire released = !rx_paused[queue] || egr_recover_g2[queue];
+      wire [SUM_W-1:0] rsv_left;
 
       assign egr_open_g2[queue] = ready && port_en && released;
       assign egr_flush_g2[queue] = ready && egr_queued_g2[queue] &&
           (!port_en || (egr_recover_g2[queue] && cfg_wd_drop));
-      assign egr_eligible_g3[queue] = egr_open_g3[queue] &&
-          (egr_rsv_ok_g3[queue] || egr_shr_ok_g3[queue/NUM_PRIOS]);
+
+      // R - U_r >= RsvThreshold
+      slb_prefix_add #(
+        .WIDTH(SUM_W)
+      ) u_rsv_left (
+        .a(egr_rsv_room_g3),
+        .b(~widen(rsv_used[queue*CRD_W+:CRD_W])),
+        .carry_in(1'b1),
+        .sum(rsv_left)
+      );
+
+      assign egr_rsv_ok_g3[queue] = !rsv_left[SUM_W-1];
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_open_g3 <= {NUM_QUEUES{1'b0}};
-      egr_rsv_ok_g3 <= {NUM_QUEUES{1'b0}};
-      egr_shr_ok_g3 <= {NUM_PORTS{1'b0}};
       egr_flush_g3 <= {NUM_QUEUES{1'b0}};
-      egr_crd_err_g3 <= {NUM_PORTS{1'b0}};
+      egr_uflow_g3 <= {NUM_PORTS{1'b0}};
+      egr_rsv_room_g3 <= {SUM_W{1'b0}};
+      egr_shr_room_g3 <= {NUM_PORTS * SUM_W{1'b0}};
+      egr_shr_thr_zero_g3 <= 1'b0;
     end else begin
       egr_open_g3 <= egr_open_g2;
-      egr_rsv_ok_g3 <= egr_rsv_ok_g2;
-      egr_shr_ok_g3 <= egr_shr_ok_g2;
       egr_flush_g3 <= egr_flush_g2;
-      egr_crd_err_g3 <= egr_error_g2;
+      egr_uflow_g3 <= egr_uflow_any_g2;
+      egr_rsv_room_g3 <= egr_rsv_room_g2;
+      egr_shr_room_g3 <= egr_shr_room_g2;
+      egr_shr_thr_zero_g3 <= cfg_elig_shr_thr == {CRD_W{1'b0}};
     end
   end
 
-  assign eligible = egr_eligible_g3;
+  generate
+    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_eligible
+      assign eligible[queue] = egr_open_g3[queue] &&
+          (egr_rsv_ok_g3[queue] || egr_shr_ok_g3[queue/NUM_PRIOS]);
+    end
+  endgenerate
+
   assign flush = egr_flush_g3;
-  assign evt_crd_err = |egr_crd_err_g3;
+  assign evt_crd_err = (|egr_uflow_g3) || (|egr_shr_over_g3);
   assign shr_used = egr_shr_used_g2;
   assign recover = egr_recover_g2;
 
