@@ -58,16 +58,15 @@ All state is in flops.
    * - ``slb_egr``
      - TX FIFO credits, eligibility and flush vectors, PFC watchdog
    * - ``slb_egr_queue``
-     - credit registers and update of one egress queue
+     - lane sums, credit registers and update of one egress queue
    * - ``slb_egr_wd``
      - watchdog tick, watch and recovery counts of every egress queue
 
 Synthesis builds a plain add as a ripple chain, so the carry-propagate adds
 of ``slb_sum``, ``slb_qtick``, ``slb_egr`` and ``slb_egr_queue`` are
 instances of ``slb_prefix_add``, whose border synthesis optimizes across.
-The two egress units share their carry-save compressions and sum widths as
-functions in the include file ``rtl/slb_egr_sums.vh``, because these are
-called inside other functions, where a module cannot be placed.
+The two egress units share their sum widths in the include file
+``rtl/slb_egr_sums.vh``.
 The statistic counters keep a prefix AND tree of their own, because with
 ``slb_prefix_add`` in its place ``make synth UNIT=slb_csr`` left them over
 100 ps slower.
@@ -943,12 +942,13 @@ slb_egr
 -------
 
 ``slb_egr`` keeps the TX FIFO credits of every egress queue and port and
-registers the eligibility and flush vectors.
-It takes the release and credit-return lanes straight from the top-level
-ports.
-One ``slb_egr_queue`` per queue holds that queue's credits and applies its
-update, the port logic in ``slb_egr`` itself combines the eight queues of a
-port into the shared credit, and ``slb_egr_wd`` runs the PFC watchdog.
+drives the eligibility and flush vectors.
+The release lanes and the credit-return lanes enter through register
+stages of the unit, so the update of clock *c* applies the consumptions
+presented at *c* - 1 and the returns presented at *c* - 2.
+One ``slb_egr_queue`` per queue sums its own lanes and holds its credits,
+the port logic in ``slb_egr`` combines the eight queues of a port into the
+shared credit, and ``slb_egr_wd`` runs the PFC watchdog.
 
 .. list-table::
    :header-rows: 1
@@ -957,88 +957,93 @@ port into the shared credit, and ``slb_egr_wd`` runs the PFC watchdog.
      - clock
      - work
    * - G0
-     - *c* - 1
-     - decode the return lanes presented at *c* - 1 and sum them per queue
-       into ``ret_g1``
+     - *c* - 2
+     - register the return lanes
    * - G1
-     - *c*
-     - apply ``ret_g1`` and the consumptions presented at *c* to the credit
-       registers, form the eligibility, flush and credit error terms, step
-       the watchdog
+     - *c* - 1
+     - lane sums: decode the release lanes at the ports and the registered
+       returns, and register CON and RET of every queue (``con_g2``,
+       ``ret_g2``)
    * - G2
+     - *c*
+     - update: returns and consumptions of every queue, the port sums, the
+       eligibility and flush terms of *c*, the watchdog step
+   * - G3
      - *c* + 1
-     - registers of the ``eligible`` terms, ``flush`` and the per-port
-       credit errors, ``evt_storm`` from ``slb_egr_wd``
+     - ``eligible``, ``flush`` and ``evt_crd_err`` from the G3 registers
+       and the credit registers, ``evt_storm`` from ``slb_egr_wd``
 
-The consumptions of clock *c* come from ports that carry an input delay of
-20 percent of the clock, and they must reach both the credit registers and
-the eligibility vector of *c* + 1.
-The work on the state registers is therefore done first and in parallel.
-A queue's return falls in one of three cases: it is covered by the borrow,
-it reaches into the reserved use, or it exceeds both (a return underflow).
-The case bits come from two sums of the registers alone (B - RET and
-U\ :sub:`r` + B - RET), and they select U' and B', the credits after the
-return, before the settings are added in.
-The port and traffic class of each lane are decoded once, and a queue only
-ands two of the decoded bits to find its lanes.
-The lane lengths are kept as two carry-save rows of CON, which enter the
-last compressions of every sum that needs them.
+Each lane is decoded once into a port bit and a traffic-class bit, and a
+queue ANDs two of them to find its lanes.
+The G1 registers are loaded with lanes gated by ``ready``, so no lane
+presented while ``ready`` is low reaches an update.
+CON and RET are registered on every port, and the enable of the update
+clock decides whether they count.
 
-.. list-table:: Sums of one queue in G1
+The G2 update of a queue follows the rules of the specification in three
+steps.
+A return leaves the reserved use U' at U\ :sub:`r` when the borrow covers
+it, at zero on a return underflow, and at U\ :sub:`r` + B - RET otherwise,
+and the case is decided by the signs of B - RET and U\ :sub:`r` + B - RET.
+The borrow w is CON + U' - R clamped to 0..CON, and it is high when
+R - U' is negative.
+Both of these sums are formed for each of the three cases directly from the
+registers and chosen by the case, so w does not wait for U'.
+The next U\ :sub:`r` is U', U' + CON or R, chosen by the same signs as w,
+and the next B is min(S\ :sub:`p`, B' + w) with S\ :sub:`p` - B' formed
+from the registers.
+The queue hands the port -x, its repaid count negated, and w.
+
+.. list-table:: Sums of one queue in G2
    :header-rows: 1
 
    * - sum
      - use
-   * - R - U'
-     - sign gives R < U', and saturated to 8 bits it is avail, the
-       reserved credit that CON can still take
-   * - CON - avail
-     - below zero CON fits the reserved credit, otherwise the value is w,
-       the cells borrowed (at zero both cases give the same credits, so
-       only the sign is tested)
+   * - B - RET
+     - sign: the borrow covers the return; value: B' in that case
+   * - U\ :sub:`r` + B - RET
+     - sign: return underflow; value: U' when the borrow does not cover
+       the return
+   * - R - U\ :sub:`r`, R - (U\ :sub:`r` + B - RET)
+     - sign of R - U' in the two cases where U' is not zero
+   * - CON + U\ :sub:`r` - R, CON + (U\ :sub:`r` + B - RET) - R, CON - R
+     - CON + U' - R in the three cases
    * - U' + CON
-     - next U\ :sub:`r` when CON fits, otherwise max(U', R)
-   * - B' + w and S\ :sub:`p` - B' - w
-     - next B, clamped at S\ :sub:`p`
-   * - R - RsvThreshold - U' - CON
-     - reserved part of the eligibility test, with a zero RsvThreshold
-       passing whenever R >= U'
+     - next U\ :sub:`r` when CON fits the reserved credit
+   * - S\ :sub:`p` - B + RET, B' + w, S\ :sub:`p` - B' - w
+     - next B and its clamp at S\ :sub:`p`
+   * - -RET, -B
+     - -x for the port
 
-A lane consumes on one queue only, so the port adds the borrows of its
-queues as three rows, one per lane, instead of eight.
-Each queue puts its w in the row of the last lane that hit it, and the port
-ORs the rows of its eight queues.
-The eight ``repaid`` values (x) are summed as carry-save rows.
-The overrun test, max(0, U\ :sub:`s` - X) + W > S\ :sub:`p`, is split into
-W > S\ :sub:`p` and U\ :sub:`s` - X + W > S\ :sub:`p`, so it does not wait for
-the carry chain of U\ :sub:`s` - X.
-S\ :sub:`p` - U\ :sub:`s` comes from registers and settings, the two rows of
-X are added to it without a carry chain, and the three rows of W meet two
-compressions and one carry chain.
-The first test, with S\ :sub:`p` clipped to 0 to 255, is 10 bits wide,
-because W is at most 189.
-The shared part of the eligibility test is split in the same way, with
-S\ :sub:`p` - ShrThreshold in place of S\ :sub:`p`.
+W does not fit in one clock through its carry chain and the compare with
+S\ :sub:`p`, so U\ :sub:`s` is registered before its clamp.
+Each port registers max(0, U\ :sub:`s` - X), the eight w of its queues
+reduced to two carry-save rows, and S\ :sub:`p`.
+In the next clock the sum P of these three registers gives the overrun,
+P > S\ :sub:`p`, and U\ :sub:`s` = min(S\ :sub:`p`, P), which is exact for
+``shr_used`` in every clock.
+The next update forms U\ :sub:`s` - X as one sum of the registered terms
+and the -x of the queues, and as S\ :sub:`p` - X after an overrun, so it
+does not wait for U\ :sub:`s`.
+A disabled port loads zero into all its credit registers, so U\ :sub:`s`
+and the overrun are zero, and its underflows are gated.
 
-U\ :sub:`s` is not added up in the clock of its update.
-The port registers the base, max(0, U\ :sub:`s` - X), the three rows of W,
-the overrun flag and S\ :sub:`p`, and in the next clock U\ :sub:`s` is
-S\ :sub:`p` after an overrun and the sum of the base and the rows otherwise.
-That sum is formed at the start of the clock, for ``shr_used`` and for the
-port's own sums, so every value seen outside is exact in every clock.
-In the same way the eligibility vector is registered as three terms (port
-enabled and not paused or recovering, the reserved test per queue, the
-shared test per port) and combined behind the registers, and the credit
-error is registered per port and ORed behind the registers.
-Every carry chain on these paths is a parallel prefix, because synthesis
-builds a plain add as a ripple chain.
-The wide sums are formed 15 bits wide, which holds every signed value that
-they can take.
+The eligibility vector is registered as the open term (port enabled, and
+not paused or recovering) per queue, and the credit terms are compared
+behind the credit registers.
+The settings of the update clock are registered as R - RsvThreshold and
+S\ :sub:`p` - ShrThreshold, so the reserved term is
+R - RsvThreshold - U\ :sub:`r` >= 0 per queue, and the shared term is
+S\ :sub:`p` - ShrThreshold - P >= 0 per port, or a registered zero
+ShrThreshold, which U\ :sub:`s` always meets.
+``evt_crd_err`` is the OR of the registered underflows and the overrun of
+every port.
+These outputs pass one carry chain between their registers and the ports.
 
-A port that is disabled in *c* loads zero into all its credit registers and
-gates its errors, so its consumptions and returns have no effect.
-``ret_g1`` is loaded on every port, and the enable of the clock in which a
-return is applied decides whether it counts.
+Carry chains are instances of ``slb_prefix_add``, sums of more than two
+terms are ``slb_csa`` or ``slb_sum``, and every sum is 15 bits wide
+(``SUM_W`` in ``rtl/slb_egr_sums.vh``), which holds every signed value that
+it can take.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -1046,34 +1051,35 @@ return is applied decides whether it counts.
    * - register
      - width
      - contents
-   * - ``g_queue[q].u_queue/rsv_used_g1``
+   * - ``egr_ret_valid_g1``, ``egr_ret_port_g1``, ``egr_ret_tc_g1``,
+       ``egr_ret_cells_g1``
+     - 3 x (1 + 4 + 3 + 8)
+     - return lanes, valid gated by ``ready``
+   * - ``g_queue[q].u_queue/con_g2``, ``g_queue[q].u_queue/ret_g2``
+     - 8 and 10 per queue
+     - CON and RET of the next update
+   * - ``g_queue[q].u_queue/rsv_used_g2``
      - 12 per queue
      - U\ :sub:`r`, output as ``rsv_used``
-   * - ``g_queue[q].u_queue/borrow_g1``
+   * - ``g_queue[q].u_queue/borrow_g2``
      - 12 per queue
      - B, output as ``borrow``
-   * - ``g_queue[q].u_queue/ret_g1``
-     - 10 per queue
-     - returns presented in the previous clock, up to 3 x 255 cells
-   * - ``egr_shr_base_g1``, ``egr_shr_spill_g1``
-     - 12 and 3 x 8 per port
-     - base and rows of W, whose sum is U\ :sub:`s`, output as ``shr_used``
-   * - ``egr_shr_over_g1``, ``egr_shr_size_g1``
-     - 1 and 12 per port
-     - overrun in the last update and the S\ :sub:`p` it clamped to
-   * - ``egr_open_g2``, ``egr_rsv_ok_g2``
+   * - ``egr_shr_kept_g2``, ``egr_wanted_row_g2``, ``egr_wanted_carry_g2``
+     - 3 x 15 per port
+     - max(0, U\ :sub:`s` - X) and the rows of W, whose sum is P
+   * - ``egr_shr_size_g2``
+     - 12 per port
+     - S\ :sub:`p` of the last update
+   * - ``egr_open_g3``, ``egr_flush_g3``
      - one per queue
-     - terms of ``eligible``, port enabled and not paused or recovering,
-       and the reserved test
-   * - ``egr_shr_ok_g2``
+     - open term of ``eligible``, and ``flush``
+   * - ``egr_uflow_g3``
      - one per port
-     - shared test, the last term of ``eligible``
-   * - ``egr_flush_g2``
-     - one per queue
-     - ``flush``
-   * - ``egr_crd_err_g2``
-     - one per port
-     - credit errors, ORed into ``evt_crd_err``
+     - return underflows of an enabled port
+   * - ``egr_rsv_room_g3``, ``egr_shr_room_g3``, ``egr_shr_thr_zero_g3``
+     - 15, 15 per port, 1
+     - R - RsvThreshold, S\ :sub:`p` - ShrThreshold and ShrThreshold = 0
+       of the last update
    * - ``u_wd/wd_tick_count_w1``
      - 16
      - tick counter k
@@ -1084,8 +1090,8 @@ return is applied decides whether it counts.
      - one per queue
      - ``evt_storm``
 
-At 16 ports and 8 priorities this is about 9,800 flops, of which 4,096 are
-the watchdog counts.
+At 16 ports and 8 priorities this is 10,862 flops
+(``make synth UNIT=slb_egr``), of which 4,096 are the watchdog counts.
 
 The watchdog has one tick counter for the block.
 It gives a tick in a clock with k = 0 and ``ready`` high, then loads
