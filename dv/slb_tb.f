@@ -67,6 +67,7 @@ dv/tests/slb_egr_contract_tight_test.sv
 dv/tests/slb_egr_shared_hog_test.sv
 dv/tests/slb_egr_reserved_only_test.sv
 dv/tests/slb_egr_zero_latency_mac_test.sv
+dv/tests/slb_egr_lane_boundaries_test.sv
 dv/tests/slb_incast_8to1_ghdrm_test.sv
 dv/tests/slb_test_select.sv
 dv/checkers/slb_cnt_checker.sv

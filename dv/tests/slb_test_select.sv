@@ -157,6 +157,10 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_egr_zero_latency_mac_test t = new(name, env, seed);
       test = t;
     end
+    "egr_lane_boundaries": begin
+      slb_egr_lane_boundaries_test t = new(name, env, seed);
+      test = t;
+    end
     "incast_8to1_ghdrm": begin
       slb_incast_8to1_ghdrm_test t = new(name, env, seed);
       test = t;
