@@ -485,6 +485,14 @@ with assertions on.
        release back, no credit error occurs, and CRD_USED and CRD_SHR_USED
        of every queue and port read zero after the drain
      - Egress credits and eligibility, Where requests meet, DR-20
+   * - ``egr_lane_boundaries``
+     - releases in the clock before a PORT_ENABLE write completes (not
+       counted), in its completing clock and after it (counted); a return
+       with nothing to repay two clocks before the completing clock (no
+       error) and one clock before, in and after it (a return underflow
+       each); a release and returns presented in the clocks before ``ready``
+       rises, none of them applied
+     - Egress credits and eligibility, Clock and reset
 
 Regression runs
 ---------------
