@@ -265,17 +265,24 @@ A drop or a mark is counted on the PG or queue of its request, so
 whose valid bits are loaded only while ``ready`` is high.
 
 A statistic write or a STAT_CLEAR is decoded in the first access clock into
-a select flop per counter, with the data and byte mask in shared flops (a
-clear loads zero into every byte).
-In the completing clock the counter takes the selected bytes in place of its
-own in front of the adder, so the events of the clock before still add.
+a select for each counter (a clear loads zero into every byte).
+The counter takes the selected bytes at the end of that clock, behind its
+adder, and the completing clock adds its events to them.
+At the end of the completing clock the counter therefore holds what it would
+hold had the bytes replaced its own in front of the adder in that clock, so
+the events of the clock before still add.
+The count differs only during the completing clock, when no read can sample
+it, because the APB slave takes one transfer at a time.
+The write select stays off the carry chain this way.
 The carry from the low bits into the upper bits goes through a prefix AND
-tree, because synthesis builds a plain add as a ripple chain, which did not
-fit behind the write select.
+tree of the count, because synthesis builds a plain add as a ripple chain.
+The tree carries a ``keep`` attribute, because synthesis otherwise folds the
+carry from the low bits into its head and leaves a chain of one gate per bit
+behind the events.
 
 ``make synth UNIT=slb_csr`` meets 2.083 ns before repair, with an ideal clock
-and wires by fan-out: the worst path is a statistic write select to its
-counter at +124 ps, and ``paddr`` to the read data at +217 ps.
+and wires by fan-out: the worst path is ``paddr`` through a write select to
+its counter at +107 ps, and ``paddr`` to the read data at +257 ps.
 
 slb_cnt
 -------

@@ -212,22 +212,9 @@ module slb_csr_stat (
   wire evt_rx_accept = evt_rx_q && (evt_rx_reason_q == RX_REASON_NONE);
   wire evt_rx_reject = evt_rx_q && (evt_rx_reason_q != RX_REASON_NONE);
 
-  // write data for the completing clock, where a clear loads zero into every byte
-  reg [STAT_W-1:0] wr_data_q;
-  reg [STAT_W-1:0] wr_mask_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_data_q <= {STAT_W{1'b0}};
-      wr_mask_q <= {STAT_W{1'b0}};
-    end else if (clear_start) begin
-      wr_data_q <= {STAT_W{1'b0}};
-      wr_mask_q <= {STAT_W{1'b1}};
-    end else if (wr_start) begin
-      wr_data_q <= wr_data & wr_mask;
-      wr_mask_q <= wr_mask;
-    end
-  end
+  // write data of the first access clock, where a clear loads zero into every byte
+  wire [STAT_W-1:0] wr_bytes = clear_start ? {STAT_W{1'b0}} : wr_data & wr_mask;
+  wire [STAT_W-1:0] wr_keep = clear_start ? {STAT_W{1'b1}} : wr_mask;
 
   // counters
   wire [NUM_PGS*STAT_W-1:0] drop_pg_count;
@@ -267,8 +254,8 @@ module slb_csr_stat (
           .rst_n(rst_n),
           .inc(lane_count(drop_hit)),
           .wr_select(clear_start || (wr_start && (rd_addr == ADDR_DROP_PG + INDEX_OFFSET))),
-          .wr_data(wr_data_q),
-          .wr_mask(wr_mask_q),
+          .wr_data(wr_bytes),
+          .wr_mask(wr_keep),
           .count(drop_pg_count[INDEX*STAT_W+:STAT_W])
         );
 
@@ -281,8 +268,8 @@ module slb_csr_stat (
           .rst_n(rst_n),
           .inc(lane_count(mark_hit)),
           .wr_select(clear_start || (wr_start && (rd_addr == ADDR_ECN_MARK + INDEX_OFFSET))),
-          .wr_data(wr_data_q),
-          .wr_mask(wr_mask_q),
+          .wr_data(wr_bytes),
+          .wr_mask(wr_keep),
           .count(ecn_mark_count[INDEX*STAT_W+:STAT_W])
         );
       end
@@ -319,8 +306,8 @@ module slb_csr_stat (
           .rst_n(rst_n),
           .inc(port_inc[kind*STORM_INC_W+:STORM_INC_W]),
           .wr_select(clear_start || (wr_start && (rd_addr == ADDR))),
-          .wr_data(wr_data_q),
-          .wr_mask(wr_mask_q),
+          .wr_data(wr_bytes),
+          .wr_mask(wr_keep),
           .count(port_count[(kind*NUM_PORTS+port)*STAT_W+:STAT_W])
         );
       end
@@ -346,8 +333,8 @@ module slb_csr_stat (
         .rst_n(rst_n),
         .inc(lane_count(reason_hit)),
         .wr_select(clear_start || (wr_start && (rd_addr == ADDR))),
-        .wr_data(wr_data_q),
-        .wr_mask(wr_mask_q),
+        .wr_data(wr_bytes),
+        .wr_mask(wr_keep),
         .count(drop_reason_count[(reason-1)*STAT_W+:STAT_W])
       );
     end
@@ -364,8 +351,8 @@ module slb_csr_stat (
         .rst_n(rst_n),
         .inc(evt_rx_q && ({{(32 - RX_REASON_W) {1'b0}}, evt_rx_reason_q} == reason)),
         .wr_select(clear_start || (wr_start && (rd_addr == ADDR))),
-        .wr_data(wr_data_q),
-        .wr_mask(wr_mask_q),
+        .wr_data(wr_bytes),
+        .wr_mask(wr_keep),
         .count(reject_reason_count[(reason-1)*STAT_W+:STAT_W])
       );
     end

@@ -18,27 +18,14 @@ module slb_csr_stat_cnt (
   // events of the previous clock
   input wire [INC_W-1:0] inc;
 
-  // write or clear decoded in the first access clock, data and mask registered there
+  // write or clear of the first access clock, with its data and byte mask
   input wire wr_select;
   input wire [STAT_W-1:0] wr_data;
   input wire [STAT_W-1:0] wr_mask;
 
   output wire [STAT_W-1:0] count;
 
-  reg wr_load_q;
   reg [STAT_W-1:0] count_q;
-
-  // the completing clock is the one after the select
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_load_q <= 1'b0;
-    end else begin
-      wr_load_q <= wr_select;
-    end
-  end
-
-  // a write replaces the count before the add, so the events of the clock before still count
-  wire [STAT_W-1:0] base = wr_load_q ? (count_q & ~wr_mask) | wr_data : count_q;
 
   // The low bits take the increment, and the carry into the rest goes through a prefix AND
   // tree, because synthesis builds a plain add as a ripple chain. The tree is written here
@@ -48,8 +35,8 @@ module slb_csr_stat_cnt (
   localparam HIGH_W = STAT_W - LOW_W;
   localparam LEVELS = $clog2(HIGH_W);
 
-  wire [LOW_W:0] low_sum = {1'b0, base[LOW_W-1:0]} + {{(LOW_W + 1 - INC_W) {1'b0}}, inc};
-  wire [HIGH_W-1:0] high = base[STAT_W-1:LOW_W];
+  wire [LOW_W:0] low_sum = {1'b0, count_q[LOW_W-1:0]} + {{(LOW_W + 1 - INC_W) {1'b0}}, inc};
+  wire [HIGH_W-1:0] high = count_q[STAT_W-1:LOW_W];
   wire [(LEVELS+1)*HIGH_W-1:0] ones;
 
   genvar level;
@@ -73,14 +60,28 @@ module slb_csr_stat_cnt (
     end
   endgenerate
 
+  // The tree depends on the count alone. It is kept whole, because synthesis
+  // otherwise folds the carry from the low bits into its head and leaves a
+  // chain of one gate per bit behind the events.
+  (* keep *)
   wire [HIGH_W-1:0] ones_below = {ones[LEVELS*HIGH_W+:HIGH_W-1], 1'b1};
   wire [HIGH_W-1:0] high_next = high ^ (ones_below & {HIGH_W{low_sum[LOW_W]}});
 
+  wire [STAT_W-1:0] count_next = {high_next, low_sum[LOW_W-1:0]};
+
+  // A write takes its bytes at the end of the first access clock, one clock
+  // ahead of the completing clock, which then adds its events to them. The
+  // count ends the completing clock as if the bytes had replaced its own in
+  // front of the adder, so the events of the clock before still count, and
+  // the select stays off the carry chain. No read samples the count in the
+  // completing clock, because the APB holds one transfer at a time.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= {STAT_W{1'b0}};
+    end else if (wr_select) begin
+      count_q <= (count_next & ~wr_mask) | wr_data;
     end else begin
-      count_q <= {high_next, low_sum[LOW_W-1:0]};
+      count_q <= count_next;
     end
   end
 
