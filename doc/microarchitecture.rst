@@ -63,8 +63,9 @@ All state is in flops.
      - watchdog tick, watch and recovery counts of every egress queue
 
 Synthesis builds a plain add as a ripple chain, so the carry-propagate adds
-of ``slb_sum``, ``slb_qtick``, ``slb_egr`` and ``slb_egr_queue`` are
-instances of ``slb_prefix_add``, whose border synthesis optimizes across.
+of ``slb_sum``, ``slb_qtick``, ``slb_egr``, ``slb_egr_queue`` and
+``slb_adm_cand`` are instances of ``slb_prefix_add``, whose border synthesis
+optimizes across.
 The two egress units share their carry-save compressions and sum widths as
 functions in the include file ``rtl/slb_egr_sums.vh``, because these are
 called inside other functions, where a module cannot be placed.
@@ -678,6 +679,9 @@ clock (group *t* - 2) out of the rooms and adds it to the candidates as an
 offset, so the range bits of a room wait for registers alone.
 The release credits of A3 stay in carry-save form, and the carry chains of
 the candidates and the compares are parallel prefixes.
+The pool, global headroom and buffer space left in C(*t* + 1) are each one
+``slb_sum`` in A1, because they add up to 17 words from the counter file and
+both commit buses.
 
 .. list-table::
    :header-rows: 1
@@ -700,8 +704,8 @@ the candidates and the compares are parallel prefixes.
      - *t* + 1
      - each room as one sum of the reads, the length and the changes of
        group *t* - 3; its range bits; the offset of each PG room by group
-       *t* - 2; the take of every subset of the earlier lanes; the
-       candidates; match bits against release group *t* - 1 on
+       *t* - 2; the take of every subset of the earlier lanes, in carry-save
+       form; the candidates; match bits against release group *t* - 1 on
        ``rel_rv_*``; the net change of the buffer total and global headroom
        by group *t* - 2
    * - A3
@@ -780,12 +784,15 @@ credits of release group *t* - 1, so the admission outcome bits of group
 *t* - 2 reach neither the rooms nor the candidates of these two.
 Inside the range the candidates are the room plus its offset less each
 subset of the terms.
-The subset sums (the takes) are formed once per set of terms, so the
-minimum, headroom and XOFF level rooms share theirs, as do the buffer total
-and global headroom rooms.
-A candidate is formed by one 3:2 compression of the low bits of the room,
-the offset and the inverted take, and a prefix adder.
-It is one bit wider than the range, so it needs no saturation.
+The subset sums (the takes) are formed once per set of terms, as a sum and a
+carry word, so the minimum, headroom and XOFF level rooms share theirs, as
+do the buffer total and global headroom rooms.
+A shared term has two words, the length shifted for the pool and for the PG.
+A candidate adds the inverted take to the low bits of the room in one 3:2
+stage.
+The offset, which A2 forms from the commit buses of its own clock and which
+arrives last, then passes one more 3:2 stage and the prefix adder alone.
+A candidate is one bit wider than the range, so it needs no saturation.
 Outside the range, two registered range bits make A3 pass or fail the room
 by its sign alone, which no correction can change.
 The corrections left out of the room are at most eight admissions (five

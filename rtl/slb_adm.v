@@ -271,67 +271,78 @@ module slb_adm (
   endgenerate
 
   // pool, global headroom and buffer space left before the group
-  wire [BASE_W-1:0] adm_ghdrm_sum_cm;
-  wire [BASE_W-1:0] adm_admit_sum_cm;
-  wire [BASE_W-1:0] rel_min_sum_cm;
-  wire [BASE_W-1:0] rel_shared_sum_cm;
-  wire [BASE_W-1:0] rel_hdrm_sum_cm;
-  wire [BASE_W-1:0] rel_ghdrm_sum_cm;
+  // A subtracted word enters inverted, and the ones that complete its
+  // negation are folded into the constant word.
+  localparam [BASE_W-1:0] NEG_ONES = 1 + NUM_LANES;
+  localparam [BASE_W-1:0] BUFFER_ONES = BASE_BUFFER + NEG_ONES;
+
+  function [NUM_LANES*BASE_W-1:0] base_lanes;
+    input [VEC_W-1:0] value;
+    input invert;
+    integer lane;
+    begin
+      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+        base_lanes[lane*BASE_W+:BASE_W] = {BASE_W{invert}} ^
+            {{(BASE_W - CELL_W) {1'b0}}, value[lane*CELL_W+:CELL_W]};
+      end
+    end
+  endfunction
+
+  wire [CREDIT_W-1:0] adm_ghdrm_sum_cm;
+  wire [CREDIT_W-1:0] adm_admit_sum_cm;
 
   slb_lane_sum #(
-    .SUM_W(BASE_W)
+    .SUM_W(CREDIT_W)
   ) u_adm_ghdrm_sum (
     .fields(adm_ghdrm_cells_cm),
     .sum(adm_ghdrm_sum_cm)
   );
 
   slb_lane_sum #(
-    .SUM_W(BASE_W)
+    .SUM_W(CREDIT_W)
   ) u_adm_admit_sum (
     .fields(adm_admit_cells_cm),
     .sum(adm_admit_sum_cm)
   );
 
-  slb_lane_sum #(
-    .SUM_W(BASE_W)
-  ) u_rel_min_sum (
-    .fields(rel_all_min_cm),
-    .sum(rel_min_sum_cm)
-  );
-
-  slb_lane_sum #(
-    .SUM_W(BASE_W)
-  ) u_rel_shared_sum (
-    .fields(rel_all_shared_cm),
-    .sum(rel_shared_sum_cm)
-  );
-
-  slb_lane_sum #(
-    .SUM_W(BASE_W)
-  ) u_rel_hdrm_sum (
-    .fields(rel_all_hdrm_cm),
-    .sum(rel_hdrm_sum_cm)
-  );
-
-  slb_lane_sum #(
-    .SUM_W(BASE_W)
-  ) u_rel_ghdrm_sum (
-    .fields(rel_all_ghdrm_cm),
-    .sum(rel_ghdrm_sum_cm)
-  );
-
   wire [NUM_POOLS*BASE_W-1:0] adm_pool_free_a1;
-  wire [BASE_W-1:0] adm_ghdrm_free_a1 = base_cnt(cfg_ghdrm_size) - base_cnt(cnt_ghdrm_used) -
-      adm_ghdrm_sum_cm + rel_ghdrm_sum_cm;
-  wire [BASE_W-1:0] adm_total_free_a1 = BASE_BUFFER - base_cnt(cnt_total) - adm_admit_sum_cm +
-      rel_min_sum_cm + rel_shared_sum_cm + rel_hdrm_sum_cm + rel_ghdrm_sum_cm;
+  wire [BASE_W-1:0] adm_ghdrm_free_a1;
+  wire [BASE_W-1:0] adm_total_free_a1;
+
+  slb_sum #(
+    .NUM_TERMS(3 + 2 * NUM_LANES),
+    .WIDTH(BASE_W)
+  ) u_ghdrm_free (
+    .terms({
+      base_lanes(rel_all_ghdrm_cm, 1'b0),
+      base_lanes(adm_ghdrm_cells_cm, 1'b1),
+      ~base_cnt(cnt_ghdrm_used),
+      base_cnt(cfg_ghdrm_size),
+      NEG_ONES
+    }),
+    .total(adm_ghdrm_free_a1)
+  );
+
+  slb_sum #(
+    .NUM_TERMS(2 + 5 * NUM_LANES),
+    .WIDTH(BASE_W)
+  ) u_total_free (
+    .terms({
+      base_lanes(rel_all_ghdrm_cm, 1'b0),
+      base_lanes(rel_all_hdrm_cm, 1'b0),
+      base_lanes(rel_all_shared_cm, 1'b0),
+      base_lanes(rel_all_min_cm, 1'b0),
+      base_lanes(adm_admit_cells_cm, 1'b1),
+      ~base_cnt(cnt_total),
+      BUFFER_ONES
+    }),
+    .total(adm_total_free_a1)
+  );
 
   generate
     for (k = 0; k < NUM_POOLS; k = k + 1) begin : g_pool
       wire [VEC_W-1:0] add_cells;
       wire [VEC_W-1:0] sub_cells;
-      wire [BASE_W-1:0] add_sum;
-      wire [BASE_W-1:0] sub_sum;
       genvar lane;
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
         assign add_cells[lane*CELL_W+:CELL_W] = {CELL_W{adm_take_shared_a4[lane] &&
@@ -340,22 +351,19 @@ module slb_adm (
             rel_cm_pool[lane*POOL_W+:POOL_W] == k}} & rel_cm_shared[lane*CELL_W+:CELL_W];
       end
 
-      slb_lane_sum #(
-        .SUM_W(BASE_W)
-      ) u_add_sum (
-        .fields(add_cells),
-        .sum(add_sum)
+      slb_sum #(
+        .NUM_TERMS(3 + 2 * NUM_LANES),
+        .WIDTH(BASE_W)
+      ) u_free (
+        .terms({
+          base_lanes(sub_cells, 1'b0),
+          base_lanes(add_cells, 1'b1),
+          ~base_cnt(cnt_pool_used[k*CNT_W+:CNT_W]),
+          base_cnt(cfg_pool_size[k*CNT_W+:CNT_W]),
+          NEG_ONES
+        }),
+        .total(adm_pool_free_a1[k*BASE_W+:BASE_W])
       );
-
-      slb_lane_sum #(
-        .SUM_W(BASE_W)
-      ) u_sub_sum (
-        .fields(sub_cells),
-        .sum(sub_sum)
-      );
-
-      assign adm_pool_free_a1[k*BASE_W+:BASE_W] = base_cnt(cfg_pool_size[k*CNT_W+:CNT_W]) -
-          base_cnt(cnt_pool_used[k*CNT_W+:CNT_W]) - add_sum + sub_sum;
     end
   endgenerate
 
@@ -1015,3 +1023,4 @@ module slb_adm (
   end
 
 endmodule
+

@@ -2,24 +2,28 @@ module slb_adm_cand (
   room,
   room_low,
   offset,
-  takes,
+  take_sums,
+  take_carries,
   cands,
   room_fits,
   room_high
 );
   parameter NUM_TERMS = 3;
   parameter WIDE_W = 26;
-  parameter TAKE_W = 9;
   parameter ROOM_W = 10;
 
   localparam NUM_CANDS = 1 << NUM_TERMS;
-  // a room in range, plus its offset, less one take
+  // a room in range, plus its offset, less the terms of one candidate
   localparam CAND_W = ROOM_W + 1;
 
   input wire [WIDE_W-1:0] room;
   input wire [CAND_W-1:0] room_low;
   input wire [CAND_W-1:0] offset;
-  input wire [NUM_CANDS*TAKE_W-1:0] takes;
+  // the take of candidate 0 is zero and not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NUM_CANDS*CAND_W-1:0] take_sums;
+  input wire [NUM_CANDS*CAND_W-1:0] take_carries;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [NUM_CANDS*CAND_W-1:0] cands;
   output wire room_fits;
   output wire room_high;
@@ -32,46 +36,60 @@ module slb_adm_cand (
   assign room_fits = (room[WIDE_W-1:ROOM_W-1] == {(WIDE_W - ROOM_W + 1) {1'b0}}) ||
       (room[WIDE_W-1:ROOM_W-1] == {(WIDE_W - ROOM_W + 1) {1'b1}});
 
-  // room and offset are the same for every candidate, so their half of the
-  // 3:2 compression is formed once
-  wire [CAND_W-1:0] pair_xor = room_low ^ offset;
-  wire [CAND_W-2:0] pair_and = room_low[CAND_W-2:0] & offset[CAND_W-2:0];
-  wire [CAND_W-2:0] pair_or = room_low[CAND_W-2:0] | offset[CAND_W-2:0];
-
-  // room + offset - take, the carries formed by a parallel prefix
-  function [CAND_W-1:0] take_off;
-    input [CAND_W-1:0] both_xor;
-    input [CAND_W-2:0] both_and;
-    input [CAND_W-2:0] both_or;
-    input [CAND_W-1:0] take;
-    reg [CAND_W-1:0] flip;
-    reg [CAND_W-1:0] half;
-    reg [CAND_W-1:0] carry_in;
-    reg [CAND_W-1:0] carry_out;
-    reg [CAND_W-1:0] passes;
-    integer span;
-    integer index;
+  // carry word of a 3:2 compression, its free low bit given
+  function [CAND_W-1:0] carry_of;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [CAND_W-1:0] a;
+    input [CAND_W-1:0] b;
+    input [CAND_W-1:0] c;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input low;
     begin
-      flip = ~take;
-      half = both_xor ^ flip;
-      carry_in = {both_and | (both_or & flip[CAND_W-2:0]), 1'b1};
-      carry_out = half & carry_in;
-      passes = half | carry_in;
-      for (span = 1; span < CAND_W; span = span * 2) begin
-        for (index = CAND_W - 1; index >= span; index = index - 1) begin
-          carry_out[index] = carry_out[index] | (passes[index] & carry_out[index-span]);
-          passes[index] = passes[index] & passes[index-span];
-        end
-      end
-      take_off = half ^ carry_in ^ {carry_out[CAND_W-2:0], 1'b0};
+      carry_of = {
+        (a[CAND_W-2:0] & b[CAND_W-2:0]) | (a[CAND_W-2:0] & c[CAND_W-2:0]) |
+            (b[CAND_W-2:0] & c[CAND_W-2:0]),
+        low
+      };
     end
   endfunction
 
+  // A candidate is room + offset - (take_sum + take_carry), which is
+  // room + offset + ~take_sum + ~take_carry + 2. The take of the terms is
+  // formed from registers and meets the room first, so the offset, which
+  // is formed from the commit buses in this clock, passes one 3:2 stage and
+  // the carry prefix alone. One of the two ones enters the free low bit of
+  // the first carry word, the other is the carry in.
   genvar cand;
   generate
     for (cand = 0; cand < NUM_CANDS; cand = cand + 1) begin : g_cand
-      wire [CAND_W-1:0] take = {{(CAND_W - TAKE_W) {1'b0}}, takes[cand*TAKE_W+:TAKE_W]};
-      assign cands[cand*CAND_W+:CAND_W] = take_off(pair_xor, pair_and, pair_or, take);
+      if (cand == 0) begin : g_room
+        slb_prefix_add #(
+          .WIDTH(CAND_W)
+        ) u_add (
+          .a(room_low),
+          .b(offset),
+          .carry_in(1'b0),
+          .sum(cands[cand*CAND_W+:CAND_W])
+        );
+      end else begin : g_take
+        wire [CAND_W-1:0] take_sum = take_sums[cand*CAND_W+:CAND_W];
+        wire [CAND_W-1:0] take_carry = take_carries[cand*CAND_W+:CAND_W];
+
+        // room and take, then the offset
+        wire [CAND_W-1:0] early_sum = room_low ^ take_sum ^ take_carry;
+        wire [CAND_W-1:0] early_carry = carry_of(room_low, ~take_sum, ~take_carry, 1'b1);
+        wire [CAND_W-1:0] late_sum = early_sum ^ early_carry ^ offset;
+        wire [CAND_W-1:0] late_carry = carry_of(early_sum, early_carry, offset, 1'b0);
+
+        slb_prefix_add #(
+          .WIDTH(CAND_W)
+        ) u_add (
+          .a(late_sum),
+          .b(late_carry),
+          .carry_in(1'b1),
+          .sum(cands[cand*CAND_W+:CAND_W])
+        );
+      end
     end
   endgenerate
 

@@ -152,11 +152,6 @@ module slb_adm_room (
   // a sum of the three lanes' cells
   localparam SUM_W = CELL_W + 2;
 
-  // what the earlier lanes of a candidate take off its room, five lengths
-  // of 63 cells, or five shared terms of up to 8,127
-  localparam TAKE_W = CELL_W + 3;
-  localparam TAKE_SH_W = TERM_SH_W + 3;
-
   function [WIDE_W-1:0] from_cnt;
     input [CNT_W-1:0] value;
     begin
@@ -392,67 +387,82 @@ module slb_adm_room (
 
   // A1 forms what each earlier lane takes off each room if it lands in that
   // room's bucket: its length on the same pg or pool, shifted for shared.
-  // The sum for every subset of the earlier lanes is formed here, beside the
-  // room, and rooms with the same terms share it.
-  wire [NUM_CANDS*TAKE_W-1:0] adm_take_pg_a2;
-  wire [NUM_CANDS*TAKE_W-1:0] adm_take_pool_a2;
-  wire [NUM_CANDS*TAKE_W-1:0] adm_take_cells_a2;
-  wire [NUM_CANDS*TAKE_SH_W-1:0] adm_take_shared_a2;
+  // A shared term has a pool part and a pg part.
+  wire [2*NUM_TERMS*TERM_SH_W-1:0] adm_term_shared_a2;
 
-  // sum of the terms picked by the set bits of a candidate index
-  function [TAKE_W-1:0] take_sum;
-    input [NUM_TERMS*CELL_W-1:0] terms;
-    input integer index;
-    integer term;
-    begin
-      take_sum = {TAKE_W{1'b0}};
-      for (term = 0; term < NUM_TERMS; term = term + 1) begin
-        if (((index >> term) & 1) == 1) begin
-          take_sum = take_sum + {{(TAKE_W - CELL_W) {1'b0}}, terms[term*CELL_W+:CELL_W]};
-        end
-      end
-    end
-  endfunction
-
-  function [TAKE_SH_W-1:0] take_shared_sum;
-    input [NUM_TERMS*TERM_SH_W-1:0] terms;
-    input [NUM_TERMS*TERM_SH_W-1:0] more_terms;
-    input integer index;
-    integer term;
-    begin
-      take_shared_sum = {TAKE_SH_W{1'b0}};
-      for (term = 0; term < NUM_TERMS; term = term + 1) begin
-        if (((index >> term) & 1) == 1) begin
-          take_shared_sum = take_shared_sum +
-              {{(TAKE_SH_W - TERM_SH_W) {1'b0}}, terms[term*TERM_SH_W+:TERM_SH_W]} +
-              {{(TAKE_SH_W - TERM_SH_W) {1'b0}}, more_terms[term*TERM_SH_W+:TERM_SH_W]};
-        end
-      end
-    end
-  endfunction
-
-  genvar cand;
+  genvar term;
   generate
-    for (cand = 0; cand < NUM_CANDS; cand = cand + 1) begin : g_take
-      assign adm_take_pg_a2[cand*TAKE_W+:TAKE_W] = take_sum(term_pg, cand);
-      assign adm_take_pool_a2[cand*TAKE_W+:TAKE_W] = take_sum(term_pool, cand);
-      assign adm_take_cells_a2[cand*TAKE_W+:TAKE_W] = take_sum(term_cells, cand);
-      assign adm_take_shared_a2[cand*TAKE_SH_W+:TAKE_SH_W] =
-          take_shared_sum(term_shared_pool, term_shared_pg, cand);
+    for (term = 0; term < NUM_TERMS; term = term + 1) begin : g_term
+      assign adm_term_shared_a2[2*term*TERM_SH_W+:2*TERM_SH_W] = {
+        term_shared_pg[term*TERM_SH_W+:TERM_SH_W], term_shared_pool[term*TERM_SH_W+:TERM_SH_W]
+      };
     end
   endgenerate
+
+  // The take of every subset of the earlier lanes, in carry-save form, is
+  // formed once for each set of terms, so the minimum, headroom and XOFF
+  // level rooms share theirs, as do the buffer total and global headroom.
+  wire [NUM_CANDS*CAND_W-1:0] adm_take_pg_sum_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_take_pg_carry_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_take_pool_sum_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_take_pool_carry_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_take_cells_sum_a2;
+  wire [NUM_CANDS*CAND_W-1:0] adm_take_cells_carry_a2;
+  wire [NUM_CANDS*CAND_SH_W-1:0] adm_take_shared_sum_a2;
+  wire [NUM_CANDS*CAND_SH_W-1:0] adm_take_shared_carry_a2;
+
+  slb_adm_take #(
+    .NUM_TERMS(NUM_TERMS),
+    .TERM_W(CELL_W),
+    .WIDTH(CAND_W)
+  ) u_take_pg (
+    .terms(term_pg),
+    .take_sums(adm_take_pg_sum_a2),
+    .take_carries(adm_take_pg_carry_a2)
+  );
+
+  slb_adm_take #(
+    .NUM_TERMS(NUM_TERMS),
+    .TERM_W(CELL_W),
+    .WIDTH(CAND_W)
+  ) u_take_pool (
+    .terms(term_pool),
+    .take_sums(adm_take_pool_sum_a2),
+    .take_carries(adm_take_pool_carry_a2)
+  );
+
+  slb_adm_take #(
+    .NUM_TERMS(NUM_TERMS),
+    .TERM_W(CELL_W),
+    .WIDTH(CAND_W)
+  ) u_take_cells (
+    .terms(term_cells),
+    .take_sums(adm_take_cells_sum_a2),
+    .take_carries(adm_take_cells_carry_a2)
+  );
+
+  slb_adm_take #(
+    .NUM_TERMS(NUM_TERMS),
+    .NUM_PARTS(2),
+    .TERM_W(TERM_SH_W),
+    .WIDTH(CAND_SH_W)
+  ) u_take_shared (
+    .terms(adm_term_shared_a2),
+    .take_sums(adm_take_shared_sum_a2),
+    .take_carries(adm_take_shared_carry_a2)
+  );
 
   // candidate rooms, one for every outcome of the earlier lanes
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_min (
     .room(adm_room_min_a2),
     .room_low(adm_room_min_a2[CAND_W-1:0]),
     .offset(adm_offset_min_a2[CAND_W-1:0]),
-    .takes(adm_take_pg_a2),
+    .take_sums(adm_take_pg_sum_a2),
+    .take_carries(adm_take_pg_carry_a2),
     .cands(cand_min),
     .room_fits(min_fits),
     .room_high(min_high)
@@ -461,13 +471,13 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TAKE_W(TAKE_SH_W),
     .ROOM_W(ROOM_SH_W)
   ) u_cand_shared (
     .room(adm_room_shared_a2),
     .room_low(adm_room_shared_a2[CAND_SH_W-1:0]),
     .offset(adm_offset_shared_a2[CAND_SH_W-1:0]),
-    .takes(adm_take_shared_a2),
+    .take_sums(adm_take_shared_sum_a2),
+    .take_carries(adm_take_shared_carry_a2),
     .cands(cand_shared),
     .room_fits(shared_fits),
     .room_high(shared_high)
@@ -476,13 +486,13 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_free (
     .room(adm_room_free_a2),
     .room_low(adm_room_free_a2[CAND_W-1:0]),
     .offset(adm_offset_free_a2[CAND_W-1:0]),
-    .takes(adm_take_pool_a2),
+    .take_sums(adm_take_pool_sum_a2),
+    .take_carries(adm_take_pool_carry_a2),
     .cands(cand_free),
     .room_fits(free_fits),
     .room_high(free_high)
@@ -491,13 +501,13 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_hdrm (
     .room(adm_room_hdrm_a2),
     .room_low(adm_room_hdrm_a2[CAND_W-1:0]),
     .offset(adm_offset_hdrm_a2[CAND_W-1:0]),
-    .takes(adm_take_pg_a2),
+    .take_sums(adm_take_pg_sum_a2),
+    .take_carries(adm_take_pg_carry_a2),
     .cands(cand_hdrm),
     .room_fits(hdrm_fits),
     .room_high(hdrm_high)
@@ -506,13 +516,13 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_ghdrm (
     .room(adm_room_ghdrm_a2),
     .room_low(adm_room_ghdrm_a2[CAND_W-1:0]),
     .offset({CAND_W{1'b0}}),
-    .takes(adm_take_cells_a2),
+    .take_sums(adm_take_cells_sum_a2),
+    .take_carries(adm_take_cells_carry_a2),
     .cands(cand_ghdrm),
     .room_fits(ghdrm_fits),
     .room_high(ghdrm_high)
@@ -521,13 +531,13 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_total (
     .room(adm_room_total_a2),
     .room_low(adm_room_total_a2[CAND_W-1:0]),
     .offset({CAND_W{1'b0}}),
-    .takes(adm_take_cells_a2),
+    .take_sums(adm_take_cells_sum_a2),
+    .take_carries(adm_take_cells_carry_a2),
     .cands(cand_total),
     .room_fits(total_fits),
     .room_high(total_high)
@@ -536,13 +546,13 @@ module slb_adm_room (
   slb_adm_cand #(
     .NUM_TERMS(NUM_TERMS),
     .WIDE_W(WIDE_W),
-    .TAKE_W(TAKE_W),
     .ROOM_W(ROOM_W)
   ) u_cand_xoff (
     .room(adm_room_xoff_a2),
     .room_low(adm_room_xoff_a2[CAND_W-1:0]),
     .offset(adm_offset_xoff_a2[CAND_W-1:0]),
-    .takes(adm_take_pg_a2),
+    .take_sums(adm_take_pg_sum_a2),
+    .take_carries(adm_take_pg_carry_a2),
     .cands(cand_xoff),
     .room_fits(xoff_fits),
     .room_high(xoff_high)
