@@ -63,8 +63,9 @@ All state is in flops.
      - watchdog tick, watch and recovery counts of every egress queue
 
 Synthesis builds a plain add as a ripple chain, so the carry-propagate adds
-of ``slb_sum``, ``slb_qtick``, ``slb_egr`` and ``slb_egr_queue`` are
-instances of ``slb_prefix_add``, whose border synthesis optimizes across.
+of ``slb_sum``, ``slb_qtick``, ``slb_egr``, ``slb_egr_queue`` and
+``slb_adm_cand`` are instances of ``slb_prefix_add``, whose border synthesis
+optimizes across.
 The two egress units share their sum widths in the include file
 ``rtl/slb_egr_sums.vh``.
 The statistic counters keep a prefix AND tree of their own, because with
@@ -264,17 +265,24 @@ A drop or a mark is counted on the PG or queue of its request, so
 whose valid bits are loaded only while ``ready`` is high.
 
 A statistic write or a STAT_CLEAR is decoded in the first access clock into
-a select flop per counter, with the data and byte mask in shared flops (a
-clear loads zero into every byte).
-In the completing clock the counter takes the selected bytes in place of its
-own in front of the adder, so the events of the clock before still add.
+a select for each counter (a clear loads zero into every byte).
+The counter takes the selected bytes at the end of that clock, behind its
+adder, and the completing clock adds its events to them.
+At the end of the completing clock the counter therefore holds what it would
+hold had the bytes replaced its own in front of the adder in that clock, so
+the events of the clock before still add.
+The count differs only during the completing clock, when no read can sample
+it, because the APB slave takes one transfer at a time.
+The write select stays off the carry chain this way.
 The carry from the low bits into the upper bits goes through a prefix AND
-tree, because synthesis builds a plain add as a ripple chain, which did not
-fit behind the write select.
+tree of the count, because synthesis builds a plain add as a ripple chain.
+The tree carries a ``keep`` attribute, because synthesis otherwise folds the
+carry from the low bits into its head and leaves a chain of one gate per bit
+behind the events.
 
 ``make synth UNIT=slb_csr`` meets 2.083 ns before repair, with an ideal clock
-and wires by fan-out: the worst path is a statistic write select to its
-counter at +124 ps, and ``paddr`` to the read data at +217 ps.
+and wires by fan-out: the worst path is ``paddr`` through a write select to
+its counter at +107 ps, and ``paddr`` to the read data at +257 ps.
 
 slb_cnt
 -------
@@ -670,6 +678,9 @@ clock (group *t* - 2) out of the rooms and adds it to the candidates as an
 offset, so the range bits of a room wait for registers alone.
 The release credits of A3 stay in carry-save form, and the carry chains of
 the candidates and the compares are parallel prefixes.
+The pool, global headroom and buffer space left in C(*t* + 1) are each one
+``slb_sum`` in A1, because they add up to 17 words from the counter file and
+both commit buses.
 
 .. list-table::
    :header-rows: 1
@@ -692,8 +703,8 @@ the candidates and the compares are parallel prefixes.
      - *t* + 1
      - each room as one sum of the reads, the length and the changes of
        group *t* - 3; its range bits; the offset of each PG room by group
-       *t* - 2; the take of every subset of the earlier lanes; the
-       candidates; match bits against release group *t* - 1 on
+       *t* - 2; the take of every subset of the earlier lanes, in carry-save
+       form; the candidates; match bits against release group *t* - 1 on
        ``rel_rv_*``; the net change of the buffer total and global headroom
        by group *t* - 2
    * - A3
@@ -772,12 +783,15 @@ credits of release group *t* - 1, so the admission outcome bits of group
 *t* - 2 reach neither the rooms nor the candidates of these two.
 Inside the range the candidates are the room plus its offset less each
 subset of the terms.
-The subset sums (the takes) are formed once per set of terms, so the
-minimum, headroom and XOFF level rooms share theirs, as do the buffer total
-and global headroom rooms.
-A candidate is formed by one 3:2 compression of the low bits of the room,
-the offset and the inverted take, and a prefix adder.
-It is one bit wider than the range, so it needs no saturation.
+The subset sums (the takes) are formed once per set of terms, as a sum and a
+carry word, so the minimum, headroom and XOFF level rooms share theirs, as
+do the buffer total and global headroom rooms.
+A shared term has two words, the length shifted for the pool and for the PG.
+A candidate adds the inverted take to the low bits of the room in one 3:2
+stage.
+The offset, which A2 forms from the commit buses of its own clock and which
+arrives last, then passes one more 3:2 stage and the prefix adder alone.
+A candidate is one bit wider than the range, so it needs no saturation.
 Outside the range, two registered range bits make A3 pass or fail the room
 by its sign alone, which no correction can change.
 The corrections left out of the room are at most eight admissions (five
