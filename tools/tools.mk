@@ -9,8 +9,8 @@ SYN_THREADS ?= $(JOBS)
 # half again the processor time for the same run.
 SIM2_NAME := poppy
 SIM2_THREADS ?= 1
-SIM2_RUN = poppy sim -f $(TB_LIST) --top $(TB_TOP) --threads $(SIM2_THREADS) --build-threads $(SIM2_THREADS) \
-  --seed $$SEED --two-state=random:$$SEED --two-state-module $(TOP) +TEST=$$TEST +SEED=$$SEED
+SIM2_RUN = poppy sim -f $(TB_LIST) $$SIZE_DEFINES --top $(TB_TOP) --threads $(SIM2_THREADS) \
+  --build-threads $(SIM2_THREADS) --seed $$SEED --two-state=random:$$SEED --two-state-module $(TOP) +TEST=$$TEST +SEED=$$SEED
 SIM2_BUILD = poppy sim -f $(TB_LIST) --top $(TB_TOP) --lint-only
 
 # structural checks on the whole design
