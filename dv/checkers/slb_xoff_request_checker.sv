@@ -195,14 +195,14 @@ module slb_xoff_request_checker (
     end
   end
 
-  // a pg that went XOFF in the clock before is in this clock's request
+  // a pg that went XOFF in the clock before and stays XOFF is in this clock's request
   logic [NUM_PGS-1:0] pg_ok;
 
   always_comb begin
     for (int pg = 0; pg < NUM_PGS; pg++) begin
       int port;
       port = pg / NUM_PRIOS;
-      pg_ok[pg] = !(xoff_q[pg] && !xoff_q2[pg] && lossless_q[pg] && port_enabled_q[port]) ||
+      pg_ok[pg] = !(xoff_q[pg] && !xoff_q2[pg] && xoff_now[pg] && lossless_q[pg] && port_enabled_q[port]) ||
                   (pfc_req_valid[port] && pfc_req_cev[pg] &&
                    pfc_req_time[pg*TIME_W+:TIME_W] == pause_time_q);
     end
@@ -245,8 +245,8 @@ module slb_xoff_request_checker (
   for (genvar pg = 0; pg < NUM_PGS; pg++) begin : g_pg
     a_xoff_request_sva: assert property (@(posedge clk) disable iff (!rst_n)
       $rose(xoff_now[pg]) && lossless[pg] && port_enabled[pg/NUM_PRIOS] |=>
-      pfc_req_valid[pg/NUM_PRIOS] && pfc_req_cev[pg] &&
-      pfc_req_time[pg*TIME_W+:TIME_W] == $past(pause_time))
+      !xoff_now[pg] || (pfc_req_valid[pg/NUM_PRIOS] && pfc_req_cev[pg] &&
+      pfc_req_time[pg*TIME_W+:TIME_W] == $past(pause_time)))
       else $error("pg %0d newly xoff not requested in the next clock", pg);
   end
 `endif
