@@ -70,3 +70,18 @@ interface slb_if #(
   logic ready;
   logic irq;
 endinterface
+
+// testbench size
+// The classes hold one virtual interface type, so the size is fixed at compile
+// time by these macros. The Makefile sets both for a reduced-size build.
+`ifndef SLB_NUM_PORTS
+`define SLB_NUM_PORTS 16
+`endif
+`ifndef SLB_NUM_PRIOS
+`define SLB_NUM_PRIOS 8
+`endif
+
+typedef virtual slb_if #(
+  .NUM_PORTS(`SLB_NUM_PORTS),
+  .NUM_PRIOS(`SLB_NUM_PRIOS)
+) slb_vif;

@@ -1,6 +1,6 @@
 module slb_tb;
-  parameter int NUM_PORTS = 16;
-  parameter int NUM_PRIOS = 8;
+  parameter int NUM_PORTS = `SLB_NUM_PORTS;
+  parameter int NUM_PRIOS = `SLB_NUM_PRIOS;
 
   logic clk;
 

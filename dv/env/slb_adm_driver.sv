@@ -1,5 +1,5 @@
 class slb_adm_driver extends slb_lane_driver #(slb_adm_item);
-  function new(virtual slb_if vif, int num_ports, int num_prios, slb_rand rng);
+  function new(slb_vif vif, int num_ports, int num_prios, slb_rand rng);
     super.new(vif, num_ports, num_prios, rng, "admission");
   endfunction
 

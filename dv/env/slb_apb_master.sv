@@ -1,7 +1,7 @@
 import slb_reg_pkg::*;
 
 class slb_apb_master;
-  virtual slb_if vif;
+  slb_vif vif;
   slb_rand rng;
 
   typedef enum {
@@ -26,7 +26,7 @@ class slb_apb_master;
   bit trace;
   event completed;
 
-  function new(virtual slb_if vif, slb_rand rng);
+  function new(slb_vif vif, slb_rand rng);
     this.vif = vif;
     this.rng = rng;
   endfunction

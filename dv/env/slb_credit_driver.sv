@@ -6,7 +6,7 @@ class slb_credit_driver;
   localparam int RATE_50G = 625;
   localparam int MAX_LANE_CELLS = 255;
 
-  virtual slb_if vif;
+  slb_vif vif;
   slb_rand rng;
   slb_model model;
   int num_ports;
@@ -45,7 +45,7 @@ class slb_credit_driver;
   longint lanes_used;
   longint cells_discarded;
 
-  function new(virtual slb_if vif, int num_ports, int num_prios, slb_rand rng, slb_model model);
+  function new(slb_vif vif, int num_ports, int num_prios, slb_rand rng, slb_model model);
     this.vif = vif;
     this.num_ports = num_ports;
     this.num_prios = num_prios;

@@ -1,5 +1,5 @@
 class slb_env;
-  virtual slb_if vif;
+  slb_vif vif;
   int num_ports;
   int num_prios;
   slb_rand rng;
@@ -21,7 +21,7 @@ class slb_env;
   event clock_started;
   event clock_sampled;
 
-  function new(virtual slb_if vif, int num_ports, int num_prios, int unsigned seed);
+  function new(slb_vif vif, int num_ports, int num_prios, int unsigned seed);
     this.vif = vif;
     this.num_ports = num_ports;
     this.num_prios = num_prios;

@@ -3,7 +3,7 @@ class slb_lane_beat #(type ITEM_T = slb_adm_item);
 endclass
 
 virtual class slb_lane_driver #(type ITEM_T = slb_adm_item);
-  virtual slb_if vif;
+  slb_vif vif;
   slb_rand rng;
   int num_ports;
   int num_prios;
@@ -26,7 +26,7 @@ virtual class slb_lane_driver #(type ITEM_T = slb_adm_item);
   logic [47:0] tc;
   logic [3*8-1:0] cells;
 
-  function new(virtual slb_if vif, int num_ports, int num_prios, slb_rand rng, string kind);
+  function new(slb_vif vif, int num_ports, int num_prios, slb_rand rng, string kind);
     this.vif = vif;
     this.num_ports = num_ports;
     this.num_prios = num_prios;

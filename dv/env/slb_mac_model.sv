@@ -1,5 +1,5 @@
 class slb_mac_model;
-  virtual slb_if vif;
+  slb_vif vif;
   slb_rand rng;
   int num_ports;
   int num_prios;
@@ -30,7 +30,7 @@ class slb_mac_model;
   // prints every clock with a request valid
   bit trace;
 
-  function new(virtual slb_if vif, int num_ports, int num_prios, slb_rand rng);
+  function new(slb_vif vif, int num_ports, int num_prios, slb_rand rng);
     this.vif = vif;
     this.num_ports = num_ports;
     this.num_prios = num_prios;
@@ -79,10 +79,13 @@ class slb_mac_model;
     for (int p = 0; p < num_ports; p++) begin
       if (trace && vif.pfc_req_valid[p] === 1'b1) begin
         string times = "";
-        for (int i = 0; i < num_prios; i++)
+        string vector = "";
+        for (int i = 0; i < num_prios; i++) begin
           times = {times, $sformatf(" %0d", vif.pfc_req_time[(p*num_prios+i)*16+:16])};
-        $display("[%0d] pfc port %0d valid ready %b cev %b times%s", clock, p, vif.pfc_req_ready[p],
-                 vif.pfc_req_cev[p*num_prios+:8], times);
+          vector = {$sformatf("%b", vif.pfc_req_cev[p*num_prios+i]), vector};
+        end
+        $display("[%0d] pfc port %0d valid ready %b cev %s times%s", clock, p, vif.pfc_req_ready[p], vector,
+                 times);
       end
       if (frame_clocks[p] > 0) frame_wait(p, clock);
       if (vif.pfc_req_valid[p] === 1'b1 && vif.pfc_req_ready[p] === 1'b1) begin

@@ -1,6 +1,6 @@
 // pairs every admission request with the response on its lane 4 clocks later
 class slb_adm_monitor;
-  virtual slb_if vif;
+  slb_vif vif;
   int num_ports;
   int num_prios;
   int port_w;
@@ -19,7 +19,7 @@ class slb_adm_monitor;
   longint unmatched;
   longint lost;
 
-  function new(virtual slb_if vif, int num_ports, int num_prios);
+  function new(slb_vif vif, int num_ports, int num_prios);
     this.vif = vif;
     this.num_ports = num_ports;
     this.num_prios = num_prios;
@@ -109,7 +109,7 @@ endclass
 
 // pairs every release request with the response on its lane 6 clocks later
 class slb_rel_monitor;
-  virtual slb_if vif;
+  slb_vif vif;
   int num_ports;
   int num_prios;
   int port_w;
@@ -127,7 +127,7 @@ class slb_rel_monitor;
   longint unmatched;
   longint lost;
 
-  function new(virtual slb_if vif, int num_ports, int num_prios);
+  function new(slb_vif vif, int num_ports, int num_prios);
     this.vif = vif;
     this.num_ports = num_ports;
     this.num_prios = num_prios;

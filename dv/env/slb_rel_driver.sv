@@ -2,7 +2,7 @@ class slb_rel_driver extends slb_lane_driver #(slb_rel_item);
   logic [2:0] ect;
   logic [2:0] discard;
 
-  function new(virtual slb_if vif, int num_ports, int num_prios, slb_rand rng);
+  function new(slb_vif vif, int num_ports, int num_prios, slb_rand rng);
     super.new(vif, num_ports, num_prios, rng, "release");
   endfunction
 

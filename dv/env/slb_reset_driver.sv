@@ -1,12 +1,12 @@
 class slb_reset_driver;
-  virtual slb_if vif;
+  slb_vif vif;
 
   // clocks at whose start rst_n falls and rises
   longint assert_at = -1;
   longint release_at = -1;
   int resets;
 
-  function new(virtual slb_if vif);
+  function new(slb_vif vif);
     this.vif = vif;
   endfunction
 

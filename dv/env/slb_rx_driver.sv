@@ -1,6 +1,6 @@
 // mac control frames on the receive stream, one beat a clock while the block is ready
 class slb_rx_driver;
-  virtual slb_if vif;
+  slb_vif vif;
   slb_rand rng;
   int num_ports;
   int port_w;
@@ -20,7 +20,7 @@ class slb_rx_driver;
   longint frames_cut;
   slb_rx_frame sent[$];
 
-  function new(virtual slb_if vif, int num_ports, slb_rand rng);
+  function new(slb_vif vif, int num_ports, slb_rand rng);
     this.vif = vif;
     this.num_ports = num_ports;
     this.rng = rng;
@@ -97,7 +97,7 @@ endclass
 
 // frames taken by the block, rebuilt from the stream as the specification reads it
 class slb_rx_monitor;
-  virtual slb_if vif;
+  slb_vif vif;
   int num_ports;
   int port_w;
 
@@ -107,7 +107,7 @@ class slb_rx_monitor;
   longint beats;
   longint dropped;
 
-  function new(virtual slb_if vif, int num_ports);
+  function new(slb_vif vif, int num_ports);
     this.vif = vif;
     this.num_ports = num_ports;
     port_w = (num_ports > 1) ? $clog2(num_ports) : 1;

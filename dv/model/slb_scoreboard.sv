@@ -1,8 +1,5 @@
-class slb_scoreboard #(
-    int NUM_PORTS = 16,
-    int NUM_PRIOS = 8
-);
-  virtual slb_if #(NUM_PORTS, NUM_PRIOS) vif;
+class slb_scoreboard;
+  slb_vif vif;
   int num_ports;
   int num_prios;
   int port_w;
@@ -33,8 +30,7 @@ class slb_scoreboard #(
   slb_xoff_start xoff_pending[$];
   int xoff_dropped;
 
-  function new(virtual slb_if #(NUM_PORTS, NUM_PRIOS) vif, int num_ports = NUM_PORTS,
-               int num_prios = NUM_PRIOS);
+  function new(slb_vif vif, int num_ports, int num_prios);
     this.vif = vif;
     this.num_ports = num_ports;
     this.num_prios = num_prios;

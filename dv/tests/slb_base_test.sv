@@ -5,7 +5,7 @@ class slb_base_test;
   int unsigned seed;
   slb_env env;
   slb_scoreboard sb;
-  virtual slb_if vif;
+  slb_vif vif;
   slb_rand rng;
   int num_ports;
   int num_prios;
@@ -15,6 +15,10 @@ class slb_base_test;
 
   // clocks held in reset at the start
   int reset_hold = 5;
+
+  // the smallest size the test is written for
+  int min_ports = 16;
+  int min_prios = 8;
 
   bit failed;
   string fail_reason;
@@ -28,6 +32,7 @@ class slb_base_test;
   int ledger_adm_seen;
   int ledger_rel_seen;
   longint ledger_from;
+  longint ledger_first_ready;
 
   function new(string name, slb_env env, int unsigned seed);
     this.name = name;
@@ -49,6 +54,12 @@ class slb_base_test;
   endtask
 
   task run();
+    if (num_ports < min_ports || num_prios < min_prios) begin
+      fail($sformatf("needs at least %0d ports and %0d priorities, built with %0d and %0d", min_ports, min_prios,
+                     num_ports, num_prios));
+      finish();
+      return;
+    end
     env.start();
     wait_ready(reset(reset_hold));
     body();
@@ -58,6 +69,20 @@ class slb_base_test;
     base_checks();
     finish();
   endtask
+
+  // the k-th port or priority of a test, folded into the configured size
+  function int port_at(int k);
+    return k % num_ports;
+  endfunction
+
+  function int prio_at(int k);
+    return k % num_prios;
+  endfunction
+
+  // a port mask with every configured port set
+  function bit [31:0] all_ports();
+    return (num_ports >= 32) ? '1 : ((32'd1 << num_ports) - 1);
+  endfunction
 
   // clocks
 
@@ -178,7 +203,7 @@ class slb_base_test;
       slb_rel_item item = env.rel_mon.done[ledger_rel_seen];
       int key = ledger_key(item.in_port, item.prio, item.eg_port, item.tc);
       ledger_rel_seen++;
-      if (item.cells < 1 || item.cells > 63 || item.req_clock < ledger_from) continue;
+      if (item.cells < 1 || item.cells > 63 || item.req_clock <= ledger_first_ready) continue;
       if (ledger.exists(key)) ledger[key] -= item.cells;
       else ledger[key] = -item.cells;
     end
@@ -186,9 +211,12 @@ class slb_base_test;
 
   // a reset leaves nothing to release from before from_clock; the monitors record
   // no request while ready is low, so the clock after the release of rst_n serves
+  // A release in the first ready clock finds every counter cleared and drains
+  // nothing, so it is left out, or a later admission to its key would stay held.
   function void ledger_forget(longint from_clock);
     ledger.delete();
     ledger_from = from_clock;
+    ledger_first_ready = env.rst.ready_clock();
     ledger_adm_seen = 0;
     ledger_rel_seen = 0;
   endfunction

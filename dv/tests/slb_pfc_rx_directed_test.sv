@@ -4,22 +4,29 @@ class slb_pfc_rx_directed_test extends slb_egr_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 60000;
+    min_ports = 2;
+    min_prios = 2;
   endfunction
 
   function int queue(int port, int prio);
     return port * num_prios + prio;
   endfunction
 
-  // a nonzero time on a class whose enable bit is clear is ignored
+  // a nonzero time on a class whose enable bit is clear is ignored, and so are
+  // the enable bits of priorities the block does not have
   task disabled_class();
     int times[8];
     longint last;
+    int port = port_at(1);
+    int prio = prio_at(2);
+    bit [7:0] vector = 8'(1 << prio);
+    if (num_prios < 8) vector |= ~8'((1 << num_prios) - 1);
     foreach (times[i]) times[i] = 500;
-    send_timed(pfc_frame(1, 8'b0000_0100, times), last);
-    expect_eligible(queue(1, 2), last + 2, 1, "enabled class before the frame acts");
-    expect_eligible(queue(1, 2), last + 3, 0, "enabled class");
-    for (int i = 0; i < 8; i++) if (i != 2) expect_eligible(queue(1, i), last + 4, 1, "disabled class");
-    expect_eligible(queue(1, 3), last + 400, 1, "disabled class later");
+    send_timed(pfc_frame(port, vector, times), last);
+    expect_eligible(queue(port, prio), last + 2, 1, "enabled class before the frame acts");
+    expect_eligible(queue(port, prio), last + 3, 0, "enabled class");
+    for (int i = 0; i < num_prios; i++) if (i != prio) expect_eligible(queue(port, i), last + 4, 1, "disabled class");
+    expect_eligible(queue(port, prio_at(3)), last + 400, prio_at(3) != prio, "disabled class later");
   endtask
 
   // a load of time 0, or a new time, lands next to the clock in which the running timer expires
@@ -28,11 +35,14 @@ class slb_pfc_rx_directed_test extends slb_egr_base_test;
     longint first_last;
     longint expiry;
     longint second_last;
-    int q = queue(2, prio);
-    send_timed(pfc_one(2, prio, pause), first_last);
+    int port = port_at(2);
+    int q;
+    prio = prio_at(prio);
+    q = queue(port, prio);
+    send_timed(pfc_one(port, prio, pause), first_last);
     expiry = first_last + 1 + expiry_clocks(pause, QPC_50G);
     second_last = expiry - 2 + offset;
-    send_ending_at(pfc_one(2, prio, second_time), second_last);
+    send_ending_at(pfc_one(port, prio, second_time), second_last);
     expect_eligible(q, first_last + 3, 0, "paused by the first frame");
     expect_eligible(q, expiry - 1, 0, "paused until the expiry");
     if (second_time == 0 || offset >= 2) begin
@@ -50,20 +60,22 @@ class slb_pfc_rx_directed_test extends slb_egr_base_test;
 
   // pause and pfc frames in each receive mode
   task receive_modes();
+    int port = port_at(3);
+    int prio = prio_at(5);
     for (int mode = 0; mode < 4; mode++) begin
       longint last;
       set_rx_mode_all(mode);
-      send_timed(slb_rx_frame::pause(3, 300), last);
+      send_timed(slb_rx_frame::pause(port, 300), last);
       reasons_sent[(mode == RX_MODE_PAUSE) ? 0 : REJECT_MODE]++;
       for (int i = 0; i < num_prios; i++)
-        expect_eligible(queue(3, i), last + 3, mode != RX_MODE_PAUSE, $sformatf("pause frame, mode %0d", mode));
+        expect_eligible(queue(port, i), last + 3, mode != RX_MODE_PAUSE, $sformatf("pause frame, mode %0d", mode));
       if (mode == RX_MODE_PAUSE) begin
-        send_timed(slb_rx_frame::pause(3, 0), last);
-        for (int i = 0; i < num_prios; i++) expect_eligible(queue(3, i), last + 3, 1, "pause time 0");
+        send_timed(slb_rx_frame::pause(port, 0), last);
+        for (int i = 0; i < num_prios; i++) expect_eligible(queue(port, i), last + 3, 1, "pause time 0");
       end
-      send_timed(pfc_one(3, 5, 300), last);
+      send_timed(pfc_one(port, prio, 300), last);
       reasons_sent[(mode == RX_MODE_PFC) ? 0 : REJECT_MODE]++;
-      expect_eligible(queue(3, 5), last + 3, mode != RX_MODE_PFC, $sformatf("pfc frame, mode %0d", mode));
+      expect_eligible(queue(port, prio), last + 3, mode != RX_MODE_PFC, $sformatf("pfc frame, mode %0d", mode));
       wait_clocks(1600);
     end
     set_rx_mode_all(RX_MODE_PFC);
@@ -75,7 +87,7 @@ class slb_pfc_rx_directed_test extends slb_egr_base_test;
     foreach (times[i]) times[i] = 40;
     for (int round = 0; round < 4; round++) begin
       for (int reason = REJECT_BAD; reason <= REJECT_MODE; reason++) begin
-        int port = 4 + round;
+        int port = port_at(4 + round);
         slb_rx_frame frame = pfc_frame(port, 8'hFF, times);
         longint last;
         if (reason == REJECT_MODE) begin
@@ -110,12 +122,12 @@ class slb_pfc_rx_directed_test extends slb_egr_base_test;
     // the good frame on a scattered keep and with an extra beat still pauses
     foreach (times[i]) times[i] = 40;
     for (int shape = 1; shape <= 2; shape++) begin
-      slb_rx_frame frame = pfc_frame(9, 8'hFF, times);
+      slb_rx_frame frame = pfc_frame(port_at(9), 8'hFF, times);
       longint last;
       frame.keep_mode = shape;
       send_timed(frame, last);
       reasons_sent[0]++;
-      for (int i = 0; i < num_prios; i++) expect_eligible(queue(9, i), last + 3, 0, "good frame, odd keep");
+      for (int i = 0; i < num_prios; i++) expect_eligible(queue(port_at(9), i), last + 3, 0, "good frame, odd keep");
       wait_clocks(300);
     end
   endtask

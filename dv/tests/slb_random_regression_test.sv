@@ -12,6 +12,8 @@ class slb_random_regression_test extends slb_base_test;
     traffic = new(env, rng.fork_child());
     cfg = new();
     cfg.srandom(seed);
+    min_ports = 2;
+    min_prios = 2;
     if ($value$plusargs("EPOCHS=%d", epochs)) max_clocks = 2000 + longint'(epochs) * 2 * epoch_clocks;
   endfunction
 
@@ -94,8 +96,8 @@ class slb_random_regression_test extends slb_base_test;
             commits++;
           end
         end
-        1: if (rng.chance(30)) set_port_enable(32'(rng.next()) | 32'h0000_FF00);
-           else set_port_enable(32'h0000_FFFF);
+        1: if (rng.chance(30)) set_port_enable(32'(rng.next()) | upper_ports());
+           else set_port_enable(all_ports());
         2: set_pool_size(rng.range(0, 3), rng.range(0, 12000));
         3: reg_read(CNT_TOTAL, data);
         4: reg_read(pool_addr(rng.range(0, 3)), data);
@@ -119,6 +121,11 @@ class slb_random_regression_test extends slb_base_test;
       endcase
     end
   endtask
+
+  // the upper half of the ports stays enabled
+  function bit [31:0] upper_ports();
+    return all_ports() & ~(all_ports() >> (num_ports / 2));
+  endfunction
 
   task epoch(int index);
     traffic.adm_percent = rng.range(40, 100);
@@ -169,7 +176,7 @@ class slb_random_regression_test extends slb_base_test;
       firmware();
       frames();
     join
-    set_port_enable(32'h0000_FFFF);
+    set_port_enable(all_ports());
     traffic.drain();
     release_all();
     reg_write(REG_WD_CFG, 0);
