@@ -12,6 +12,12 @@ SMALL_PRIOS := 2
 # make test SIMS=second runs the second simulator alone
 SIMS ?= both
 
+# make test PORTS=2 PRIOS=2 builds the testbench at that size, in its own
+# build folder, and runs one test or the list's rows of that size
+PORTS ?=
+PRIOS ?=
+TEST_SIZE = $(if $(PORTS)$(PRIOS),$(or $(PORTS),16)x$(or $(PRIOS),8))
+
 # make synth UNIT=slb_adm synthesizes one unit alone under the same constraints
 UNIT ?= $(TOP)
 SYNTH_TOP := $(UNIT)
@@ -42,11 +48,13 @@ VL_OPT_SLOW := -O0
 vl_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(1)
 VL_FLAGS := $(VL_COMMON) -j $(JOBS) $(call vl_opt,$(VL_OPT))
 
+# The test runner sets SIZE_DEFINES and SIZE_SUFFIX for each size it builds,
+# both empty at full size.
 VL_DIR := $(BUILD)/verilator
-VL_BUILD = verilator $(VL_FLAGS) -Mdir $(VL_DIR)
+VL_BUILD = verilator $(VL_FLAGS) $$SIZE_DEFINES -Mdir $(VL_DIR)$$SIZE_SUFFIX
 
 # a seed of 0 would make Verilator draw its own, so it gets SEED + 1
-VL_RUN = $(VL_DIR)/V$(TB_TOP) +verilator+rand+reset+2 +verilator+seed+$$((SEED + 1)) \
+VL_RUN = $(VL_DIR)$$SIZE_SUFFIX/V$(TB_TOP) +verilator+rand+reset+2 +verilator+seed+$$((SEED + 1)) \
   +verilator+coverage+file+$$COVERAGE_FILE +TEST=$$TEST +SEED=$$SEED
 
 COVERAGE_REPORT = python3 dv/coverage/report.py --list dv/tests.list --runs $(BUILD)/tests \
@@ -88,7 +96,7 @@ lint-slang-small: filelist
 test: filelist
 	@mkdir -p $(BUILD)
 	@VL_BUILD='$(VL_BUILD)' VL_RUN='$(VL_RUN)' SIM2_NAME='$(SIM2_NAME)' SIM2_RUN='$(SIM2_RUN)' \
-	  SIMS=$(SIMS) JOBS=$(JOBS) TEST_OUT=$(BUILD)/tests dv/run_tests.sh $(if $(TEST),$(TEST) $(SEED))
+	  SIMS=$(SIMS) JOBS=$(JOBS) SIZE=$(TEST_SIZE) TEST_OUT=$(BUILD)/tests dv/run_tests.sh $(if $(TEST),$(TEST) $(SEED))
 
 # the Verilator half of the regression, then its merged coverage
 coverage: filelist

@@ -3,6 +3,7 @@
 line and branch figures and the test plan's cover points."""
 
 import argparse
+import re
 import shutil
 import subprocess
 import sys
@@ -13,22 +14,40 @@ DESIGN_FOLDER = "rtl/"
 CODE_TYPES = ("line", "branch")
 POINT_TYPES = ("covergroup", "user")
 LOWEST_SHOWN = 10
+FULL_SIZE = "16x8"
+MAX_PORTS = 16
+MAX_PRIOS = 8
 
 
 class CoverageError(Exception):
     pass
 
 
+def size_ok(text):
+    match = re.fullmatch(r"([0-9]+)x([0-9]+)", text)
+    return bool(match) and 1 <= int(match[1]) <= MAX_PORTS and 1 <= int(match[2]) <= MAX_PRIOS
+
+
+# rows are name, seed, an optional size PORTSxPRIOS and an optional xfail
 def read_list(path):
     runs = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         fields = line.split()
         if not fields or fields[0].startswith("#"):
             continue
-        if len(fields) > 3 or not fields[1:2] or not fields[1].isdigit() or fields[2:] not in ([], ["xfail"]):
+        rest = fields[2:]
+        size = FULL_SIZE
+        if rest and rest[0] != "xfail":
+            size = rest.pop(0)
+        if len(fields) < 2 or not fields[1].isdigit() or not size_ok(size) or rest not in ([], ["xfail"]):
             raise CoverageError(f"{path}:{number}: cannot parse '{line}'")
-        runs.append((fields[0], int(fields[1])))
+        runs.append((fields[0], int(fields[1]), size))
     return runs
+
+
+# full-size runs keep the plain file names
+def run_name(name, seed, size):
+    return f"{name}_{seed}" if size == FULL_SIZE else f"{name}_{seed}_{size}"
 
 
 def read_exclusions(path):
@@ -95,7 +114,7 @@ def main():
         runs = read_list(args.list)
         if not runs:
             raise CoverageError(f"{args.list} lists no test")
-        files = [args.runs / f"{name}_{seed}.verilator.coverage.dat" for name, seed in runs]
+        files = [args.runs / f"{run_name(*run)}.verilator.coverage.dat" for run in runs]
         missing = [str(path) for path in files if not path.is_file()]
         if missing:
             for path in missing:
