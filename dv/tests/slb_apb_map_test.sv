@@ -8,9 +8,14 @@ class slb_apb_map_test extends slb_stat_base_test;
   // ports whose banks are read back
   int bank_ports[$];
 
+  // per-port statistics, 16 entries each
+  bit [15:0] port_stats[] = '{STAT_PFC_TX, STAT_PFC_RX, STAT_PAUSE_RX, STAT_RX_REJECT, STAT_WD_STORM};
+
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 40000;
+    min_ports = 2;
+    min_prios = 2;
     traffic = new(env, rng.fork_child());
   endfunction
 
@@ -73,6 +78,11 @@ class slb_apb_map_test extends slb_stat_base_test;
       hole_range(base + 'h180, base + 'h1FC);
       hole_range(base + (num_ports - 1) * 'h200 + 'h180, base + (num_ports - 1) * 'h200 + 'h1FC);
       if (num_ports < 16) hole_range(base + num_ports * 'h200, base + 'h1FFC);
+      if (num_prios < 8) begin
+        int port = rng.range(0, num_ports - 1) * 'h200;
+        hole_range(base + port + num_prios * 'h20, base + port + 'hFC);
+        hole_range(base + port + 'h100 + num_prios * 'h10, base + port + 'h17C);
+      end
     end
     hole_range('h5000, 'h7FFC);
 
@@ -82,6 +92,18 @@ class slb_apb_map_test extends slb_stat_base_test;
     hole(16'('h8000 + last_pg * 'h20 + 'h18));
     hole(16'('h8000 + last_pg * 'h20 + 'h1C));
     hole_range('h9430, 'h9FFC);
+    if (last_pg < 127) begin
+      hole_range('h8000 + (last_pg + 1) * 'h20, 'h8FFC);
+      hole_range('h9000 + (last_pg + 1) * 8, 'h93FC);
+    end
+
+    // egress registers of ports and queues past the configured size
+    if (num_ports < 16) begin
+      hole_range('h00C0 + 4 * num_ports, 'h00FC);
+      hole_range('h0100 + 4 * num_ports, 'h013C);
+      hole_range('h0140 + 4 * num_ports, 'h017C);
+    end
+    if (last_pg < 127) hole_range('h0200 + 4 * (last_pg + 1), 'h03FC);
 
     // statistics: reason 0, reasons past the last, and the space after the map
     hole(STAT_DROP_REASON);
@@ -90,6 +112,30 @@ class slb_apb_map_test extends slb_stat_base_test;
     hole(STAT_REJECT_REASON);
     hole(entry_addr(STAT_REJECT_REASON, 7));
     hole_range('hA580, 'hFFFC);
+
+    // statistics of pgs, queues and ports past the configured size
+    if (last_pg < 127) begin
+      hole_range(STAT_DROP_PG + 4 * (last_pg + 1), STAT_DROP_PG + 'h1FC);
+      hole_range(STAT_ECN_MARK + 4 * (last_pg + 1), STAT_ECN_MARK + 'h1FC);
+    end
+    if (num_ports < 16)
+      foreach (port_stats[i]) hole_range(port_stats[i] + 4 * num_ports, port_stats[i] + 'h3C);
+  endtask
+
+  // the per-port bits of ports past the configured size read zero and ignore writes
+  task port_bits();
+    bit [31:0] data;
+    bit [31:0] modes = 0;
+    for (int p = 0; p < num_ports && p < 16; p++) modes[2*p+:2] = 2'b11;
+    reg_write(REG_PORT_ENABLE, 32'hFFFF_FFFF);
+    reg_read(REG_PORT_ENABLE, data);
+    check(data == all_ports(), $sformatf("PORT_ENABLE reads 0x%0h after a write of ones", data));
+    reg_write(REG_RX_MODE, 32'hFFFF_FFFF);
+    reg_read(REG_RX_MODE, data);
+    check(data == modes, $sformatf("RX_MODE reads 0x%0h after a write of ones", data));
+    reg_write(REG_RX_MODE, 32'hAAAA_AAAA);
+    reg_read(REG_RX_MODE, data);
+    check(data == (modes & 32'hAAAA_AAAA), $sformatf("RX_MODE reads 0x%0h after its reset value", data));
   endtask
 
   // a write of a read-only register ends with pslverr, and the read after it shows the old value
@@ -138,11 +184,11 @@ class slb_apb_map_test extends slb_stat_base_test;
   // state away from reset in registers, banks, counters and statistics
   task set_state();
     bit [31:0] data;
-    program_pg(2, 3, 17, 33, 401, 123, 5, 1, 1);
+    program_pg(port_at(2), prio_at(3), 17, 33, 401, 123, 5, 1, 1);
     program_pg(num_ports - 1, num_prios - 1, 9, 11, 300, 200, 3, 0, 0);
-    reg_write(shadow_addr(2, 0, 16'h130), 32'h0000_0BEE);
+    reg_write(shadow_addr(port_at(2), 0, 16'h100 + 16'(16 * prio_at(3))), 32'h0000_0BEE);
     commit_all();
-    program_pg(2, 3, 18, 34, 402, 124, 6, 2, 0);
+    program_pg(port_at(2), prio_at(3), 18, 34, 402, 124, 6, 2, 0);
     set_pool_size(1, 777);
     reg_write(REG_PAUSE_TIME, 32'h0000_4321);
     reg_write(REG_MIN_GAP, 32'h0000_0021);
@@ -183,7 +229,7 @@ class slb_apb_map_test extends slb_stat_base_test;
   endtask
 
   virtual task body();
-    bank_ports = '{0, 2, num_ports - 1};
+    bank_ports = '{0, port_at(2), num_ports - 1};
     set_state();
     read_back();
 
@@ -193,6 +239,7 @@ class slb_apb_map_test extends slb_stat_base_test;
     env.apb.max_idle = 5;
     read_only_registers();
     write_only_reads();
+    port_bits();
     env.apb.max_idle = 2;
     read_back();
   endtask
@@ -200,7 +247,7 @@ class slb_apb_map_test extends slb_stat_base_test;
   virtual task end_checks();
     check(errors_wanted > 0 && errors_seen == errors_wanted,
           $sformatf("%0d of %0d bad accesses ended with pslverr", errors_seen, errors_wanted));
-    check(holes >= 50 && read_only_writes >= 40,
+    check(holes >= 50 && read_only_writes >= 24 + num_ports,
           $sformatf("%0d holes and %0d read-only registers written", holes, read_only_writes));
     check(sb.checks_of("apb") > 2000, "too few register checks");
     check_empty();

@@ -5,6 +5,8 @@ class slb_apb_strobes_test extends slb_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 60000;
+    min_ports = 2;
+    min_prios = 2;
   endfunction
 
   // a random field of the shadow bank: pg thresholds, or the ecn parameters of a class

@@ -16,6 +16,8 @@ class slb_commit_all_ports_test extends slb_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 40000;
+    min_ports = 2;
+    min_prios = 2;
     traffic = new(env, rng.fork_child());
     switch_seen = new[num_ports];
   endfunction

@@ -6,6 +6,8 @@ class slb_egr_mode_change_test extends slb_egr_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 60000;
+    min_ports = 2;
+    min_prios = 2;
     traffic = new(env, rng.fork_child());
   endfunction
 

@@ -7,6 +7,8 @@ class slb_egr_reset_test extends slb_egr_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 40000;
+    min_ports = 2;
+    min_prios = 2;
     traffic = new(env, rng.fork_child());
   endfunction
 

@@ -6,6 +6,8 @@ class slb_pfc_merge_gap_refresh_test extends slb_pfc_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 60000;
+    min_ports = 2;
+    min_prios = 2;
   endfunction
 
   // a newer state joins the request that the mac has not taken yet, and a request with

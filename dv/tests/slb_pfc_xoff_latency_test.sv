@@ -4,6 +4,8 @@ class slb_pfc_xoff_latency_test extends slb_pfc_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 60000;
+    min_ports = 2;
+    min_prios = 2;
   endfunction
 
   // admissions on the other ports in the clocks around the trigger, which are lossy

@@ -15,6 +15,8 @@ class slb_reset_apb_test extends slb_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 30000;
+    min_ports = 2;
+    min_prios = 2;
     traffic = new(env, rng.fork_child());
     write_in_flight = name == "reset_apb_write";
   endfunction
