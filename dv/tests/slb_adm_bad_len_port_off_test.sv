@@ -4,6 +4,8 @@ class slb_adm_bad_len_port_off_test extends slb_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 20000;
+    min_ports = 2;
+    min_prios = 2;
     traffic = new(env, rng.fork_child());
   endfunction
 
@@ -20,14 +22,22 @@ class slb_adm_bad_len_port_off_test extends slb_base_test;
     end
   endtask
 
+  function slb_adm_item one_pg_adm(int cells);
+    return adm_item(port_at(2), prio_at(2), port_at(3), prio_at(3), cells);
+  endfunction
+
+  function slb_rel_item one_pg_rel(int cells);
+    return rel_item(port_at(2), prio_at(2), port_at(3), prio_at(3), cells);
+  endfunction
+
   task lengths();
     int sizes[] = '{0, 1, 63, 64, 255, 128, 65, 2};
     foreach (sizes[i]) every_port(sizes[i]);
     // bad lengths between good lanes of one clock on one pg
-    adm_send(adm_item(2, 2, 3, 3, 10), adm_item(2, 2, 3, 3, 0), adm_item(2, 2, 3, 3, 20));
-    adm_send(adm_item(2, 2, 3, 3, 64), adm_item(2, 2, 3, 3, 63), adm_item(2, 2, 3, 3, 255));
+    adm_send(one_pg_adm(10), one_pg_adm(0), one_pg_adm(20));
+    adm_send(one_pg_adm(64), one_pg_adm(63), one_pg_adm(255));
     // a release with a bad length changes nothing
-    rel_send(rel_item(2, 2, 3, 3, 0), rel_item(2, 2, 3, 3, 64), rel_item(2, 2, 3, 3, 255));
+    rel_send(one_pg_rel(0), one_pg_rel(64), one_pg_rel(255));
   endtask
 
   task port_config(int mode, bit [31:0] enable);
@@ -43,7 +53,7 @@ class slb_adm_bad_len_port_off_test extends slb_base_test;
     bit [31:0] data;
     env.mac.set_backpressure_all(20);
     // lossless pgs so that disabled ports hold XOFF state too
-    for (int port = 0; port < num_ports; port++) program_pg(port, 3, 8, 32, 40, 20, 7, 0, 1);
+    for (int port = 0; port < num_ports; port++) program_pg(port, prio_at(3), 8, 32, 40, 20, 7, 0, 1);
     commit_all();
 
     lengths();
@@ -79,7 +89,7 @@ class slb_adm_bad_len_port_off_test extends slb_base_test;
     join
 
     // releases of disabled ports are still processed
-    set_port_enable(32'h0000_00FF);
+    set_port_enable(all_ports() >> (num_ports / 2));
     release_all();
     set_port_enable(32'h0000_FFFF);
   endtask

@@ -5,14 +5,16 @@ class slb_adm_full_rate_test extends slb_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 20000;
+    min_ports = 2;
+    min_prios = 2;
     traffic = new(env, rng.fork_child());
   endfunction
 
   virtual task body();
     // a few lossless pgs among the lossy defaults
     for (int port = 0; port < num_ports; port += 5) begin
-      program_pg(port, 2, 32, 64, 512, 256, 7, 0, 1);
-      program_pg(port, 6, 16, 32, 300, 100, 5, 0, 1);
+      program_pg(port, prio_at(2), 32, 64, 512, 256, 7, 0, 1);
+      program_pg(port, prio_at(6), 16, 32, 300, 100, 5, 0, 1);
     end
     commit_all();
     env.mac.set_backpressure_all(20);

@@ -8,6 +8,10 @@ class slb_pfc_xoff_after_refresh_test extends slb_pfc_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 40000;
+    min_ports = 2;
+    min_prios = 2;
+    held = prio_at(held);
+    second = prio_at(second);
   endfunction
 
   // a refresh of the held priority is taken at a chosen clock while the second goes xoff around it

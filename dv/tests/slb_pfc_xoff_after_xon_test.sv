@@ -7,6 +7,10 @@ class slb_pfc_xoff_after_xon_test extends slb_pfc_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 40000;
+    min_ports = 2;
+    min_prios = 2;
+    first = prio_at(first);
+    second = prio_at(second);
   endfunction
 
   // an xon of the first priority is taken at a chosen clock while the second goes xoff around it

@@ -9,6 +9,10 @@ class slb_pfc_xon_owed_test extends slb_pfc_base_test;
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 30000;
+    min_ports = 2;
+    min_prios = 2;
+    owed = prio_at(owed);
+    other = prio_at(other);
   endfunction
 
   task trial(int port);
