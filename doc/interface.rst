@@ -450,6 +450,9 @@ The state at clock *c + 1* follows from clock *c*:
 A port is *enabled* when its PORT_ENABLE bit is set and the port mode has it
 (every port in 16 x 50G, the even ports in 8 x 100G, ports 0 and 8 in
 2 x 400G; the mask is cut to ``NUM_PORTS``).
+A reduced size keeps these port numbers, so with fewer than 9 ports the
+2 x 400G mode has port 0 alone, and with 2 ports the 8 x 100G mode does too.
+Each mode keeps its speed and its quanta-per-clock register.
 
 Each PG also keeps two flags.
 *Send-XOFF* says that the PG's XOFF must reach the MAC without waiting for
@@ -735,6 +738,10 @@ that ends with ``pslverr`` returns zero.
 The map has room for at most 16 ports and 8 priorities, and PORT_ENABLE,
 COMMIT, RX_MODE and WM_CLEAR use only the bits of the configured ports and
 indices.
+At a reduced size every address and bit keeps its full-size position, and
+the bits of ports at or above ``NUM_PORTS`` and of priorities at or above
+``NUM_PRIOS`` read zero and ignore writes (in PORT_ENABLE, RX_MODE,
+PFC_STATE and PAUSE_STATE, for example).
 
 Per-port shadow banks
 ~~~~~~~~~~~~~~~~~~~~~
