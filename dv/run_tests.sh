@@ -176,8 +176,7 @@ export out limit VL_RUN SIM2_RUN
 # The second simulator needs no build, so its runs start at once, at a lower
 # priority, because the Verilator build and the long Verilator runs that
 # follow it decide the wall-clock time. Verilator runs go in list order, and
-# the list puts its reduced-size runs first, whose build is ready long before
-# the full one, and then its longest runs.
+# the list puts its longest runs first and its short reduced-size runs last.
 [ "$sims" != verilator ] && for row in "${rows[@]}"; do
   read -r name seed size flag <<< "$row"
   echo "$SIM2_NAME $name $seed $size"
