@@ -211,8 +211,9 @@ class slb_base_test;
 
   // a reset leaves nothing to release from before from_clock; the monitors record
   // no request while ready is low, so the clock after the release of rst_n serves
-  // A release in the first ready clock finds every counter cleared and drains
-  // nothing, so it is left out, or a later admission to its key would stay held.
+  // Releases in the first ready clock are left out too, because they find every
+  // counter cleared and drain nothing, and a later admission to their key would
+  // otherwise stay held.
   function void ledger_forget(longint from_clock);
     ledger.delete();
     ledger_from = from_clock;
