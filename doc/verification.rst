@@ -9,9 +9,20 @@ It instantiates ``slb_top`` with ``NUM_PORTS`` and ``NUM_PRIOS`` (defaults 16
 and 8), connects every port by name to the interface ``slb_if``, generates
 the clock and starts one test, chosen with ``+TEST=name`` and seeded with
 ``+SEED=n``.
-The classes take the interface with its default parameters, so only the
-default size is built.
 The file list is ``dv/slb_tb.f``, with paths relative to the repository root.
+
+The classes hold one virtual interface type, ``slb_vif``, whose size is
+fixed when the testbench is compiled, by the macros ``SLB_NUM_PORTS`` and
+``SLB_NUM_PRIOS`` (16 and 8 when not defined).
+The same macros set the parameters of ``slb_tb`` and so of ``slb_top``, and
+a build whose top parameters differ from the macros does not compile.
+The environment, the reference model, the scoreboard and the bound checkers
+take the size from there, and a test states the smallest size it is written
+for (``min_ports`` and ``min_prios``, 16 and 8 unless it sets them).
+A test built below its size fails at once with the sizes in its reason.
+Tests written for reduced sizes fold the ports and priorities they name into
+the configured ones with ``port_at(k)`` and ``prio_at(k)`` (*k* modulo the
+size).
 
 The environment (``dv/env``) contains these parts:
 
@@ -137,7 +148,12 @@ Tests of statistics and interrupts extend ``slb_stat_base_test``
 Test plan
 ---------
 
-The regression is ``dv/tests.list``, one test and seed a line.
+The regression is ``dv/tests.list``, one run a line: the test, its seed, an
+optional size written as PORTSxPRIOS (16x8 when left out) and an optional
+``xfail`` for a known failure.
+A size has 1 to 16 ports and 1 to 8 priorities, the room of the register
+map.
+The test runner and the coverage report refuse a line they cannot parse.
 Each test runs in both simulators from a random initial state of the design
 with assertions on.
 
@@ -441,16 +457,73 @@ with assertions on.
        credit return on a random lane; the watchdog in drop mode
      - Clock and reset, PFC receive, Egress credits and eligibility
 
+Reduced sizes
+~~~~~~~~~~~~~
+
+The layout and its gate-level test run the block below full size, so the
+testbench also runs at the sizes the top takes.
+These tests are written for every size from 2 ports by 2 priorities up, and
+passed with seed 1 at 2 x 2, 2 x 4, 4 x 2 and 16 x 8 in the second
+simulator, where one of them runs as
+``make test TEST=name SEED=1 PORTS=2 PRIOS=4 SIMS=second``:
+
+* ``random_regression``, ``reset_under_traffic``, ``pfc_rx_directed``,
+  ``apb_map`` and ``egr_mode_change``, which the list also runs at 2 x 2 in
+  both simulators;
+* ``adm_full_rate``, ``adm_bad_len_port_off``, ``rel_lane_collisions``,
+  ``apb_strobes``, ``commit_all_ports``, ``reset_apb_write``,
+  ``reset_apb_read``, ``pfc_xoff_latency``, ``pfc_xoff_after_xon``,
+  ``pfc_xoff_after_refresh``, ``pfc_xon_owed``, ``pfc_merge_gap_refresh``
+  and ``egr_reset``.
+
+At a reduced size ``pfc_rx_directed`` also sets the enable bits of the
+priorities the block does not have, which must change nothing, and
+``apb_map`` checks the holes left by the missing PGs, queues, ports and
+priorities and reads PORT_ENABLE and RX_MODE back after a write of ones.
+``adm_bad_len_port_off`` and ``egr_mode_change`` change the port mode, so
+they check the port numbers that each mode keeps at a reduced size.
+
+The other tests stay full-size only, with ``min_ports`` 16 and
+``min_prios`` 8.
+``incast_8to1_lossless`` and ``incast_8to1_ghdrm`` need eight senders and a
+receiver, 9 ports.
+``pfc_rx_storm`` and its three one-speed parts and ``pfc_port_reenable``
+pick the ports of each port mode at full size.
+``apb_errors`` lists full-size addresses as mapped, and
+``pfc_backpressure_random`` asks for at least 20 XOFF events, which 2 x 2
+did not reach (18).
+The rest name fixed ports and priorities up to port 12 and priority 7, most
+with a PG, queue or port of its own for each case, and have not been
+folded.
+
 Regression runs
 ---------------
 
-``make test`` builds the testbench once for Verilator and runs every line of
-the test list in both simulators, ``JOBS`` runs of each at a time.
+``make test`` builds the testbench for Verilator once for each size in the
+test list and runs every line of the list in both simulators, ``JOBS`` runs
+of each at a time.
 The second simulator compiles each test itself, so its runs start at once
 while the Verilator model builds, one thread a run and at a lower priority.
-The Verilator runs follow the build in list order, and the list puts the
-longest of them first.
+The Verilator runs follow the build of their size in list order.
+The list puts the longest full-size runs first and the short reduced-size
+runs last, so that a reduced-size build, which runs at a lower priority
+beside the full-size one, has until the list reaches them, and its runs go
+beside the longest full-size ones.
 ``make test SIMS=second`` runs the second simulator alone.
+
+``PORTS`` and ``PRIOS`` select a size (either alone takes the full value of
+the other), for one test or for the lines of the list at that size:
+
+.. code-block:: text
+
+   make test TEST=random_regression SEED=1 PORTS=2 PRIOS=2
+   make test PORTS=2 PRIOS=2 SIMS=second
+
+The full-size Verilator model is built in ``build/verilator`` and each
+reduced size in its own folder (``build/verilator-2x2``), so a run at one
+size keeps the model of the other.
+Logs and results of a reduced-size run carry the size in their name
+(``build/tests/random_regression_1_2x2.poppy.log``).
 The Verilator model is compiled at -O1, with run-once code at -O0, one
 object per generated file and through ccache when it is installed.
 A change of one RTL line then recompiles only the few files it reaches.
@@ -470,7 +543,10 @@ regression little (table below), so every ``make test`` collects it.
 ``dv/`` off, so that only the design is counted, and leaves the testbench's
 covergroups in place.
 Each run writes its own data file, ``name_seed.verilator.coverage.dat``, to
-``tests`` in the build folder.
+``tests`` in the build folder, with the size after the seed for a
+reduced-size run (``name_seed_2x2.verilator.coverage.dat``).
+The report counts a line or branch of the design once over every instance
+and every size, so a reduced-size run adds to the same points.
 ``make coverage`` runs the Verilator half of the regression and then
 ``dv/coverage/report.py``, and ``make coverage-report`` runs the report
 alone on the data that ``make test`` left.
@@ -1191,8 +1267,8 @@ It is checked in full by the simulators, in every test.
    * - ``pfc``, ``a_xoff_request``
      - a lossless PG of an enabled port that goes XOFF at *c* by the state
        rules (an event, or its level at XoffThreshold) is in the request at
-       *c* + 1 with PauseTime, which is *t* + 5 for an admission at *t*
-       against the budget of 6
+       *c* + 1 with PauseTime, unless it is back in XON at *c* + 1, which is
+       *t* + 5 for an admission at *t* against the budget of 6
      - bmc, depth 14, ``smtbmc yices``
      - 474 s (483 s)
      - passed to depth 14
@@ -1209,6 +1285,12 @@ four tasks, which took 475 s on 8 processors shared with other work (a
 load of about 10), and include the minute or more in which Yosys reads
 and prepares the design.
 Each step of the bounded proofs takes longer than the one before it.
+The PFC task was run alone again after ``a_xoff_request`` gained its
+exception for a PG that is back in XON (``formal/run.sh build/formal3 pfc``)
+and passed to depth 14 in 439 s at a load of about 25, and the negative
+control ``xoff`` was caught in 204 s.
+An earlier run of the task at a load of about 50 reached its limit of
+1,500 s in step 13 and was not decided.
 The text of mutant m021, which charges a shared admission to the other
 pools, was tried first as the counter task's control and was not caught
 at depth 11, so it does not show in the counter registers within the
