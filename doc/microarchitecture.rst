@@ -151,8 +151,12 @@ Lane fields are packed by lane, as at the top-level ports.
    * - ``cfg_*``
      - the active settings, flop outputs of ``slb_csr``; ``cfg_port_en``
        is already masked by the port mode
+   * - ``cfg_port_mode_next``, ``cfg_qpc_*_next``
+     - the port mode and quanta per clock at c + 1, with the write that
+       completes at c, combinational from the registered transfer
    * - ``tick_yield``, ``tick_phase``
-     - quanta yielded by the block's accumulator in c, and its phase
+     - quanta yielded by the block's accumulator in c, and its phase, both
+       flop outputs of ``slb_qtick``
    * - ``pfcrx_paused``
      - one bit per egress queue: the queue is paused at c
    * - ``pfcrx_evt_*`` (valid, port, reason, pause)
@@ -219,6 +223,9 @@ A transfer starts only while ``ready`` is high, and ``pready`` is gated with
 
 ``cfg_port_en`` is a flop loaded from the next values of PORT_MODE and
 PORT_ENABLE, so it changes at the same edge as the registers.
+The next values of PORT_MODE and of the three QPC registers are also
+outputs, for ``slb_qtick``, which forms the sum of a clock in the clock
+before; they start at the registered transfer, not at the APB inputs.
 INT_STATUS takes the OR of the interrupt events seen in a clock at the edge
 that ends it, after the W1C clear of that clock, so a cause raised in the
 clearing clock stays latched.
@@ -437,8 +444,8 @@ The due test reads the gap and refresh counters as they will be at the end of
 the clock, with zero tests formed beside the counters rather than from the new
 values.
 The refresh counter is ``refresh_p2`` less ``yield_p2``, stopping at zero.
-``tick_yield`` comes from the accumulator of ``slb_qtick`` late in the clock,
-so it is only registered into ``yield_p2`` and selects one of four compares,
+``tick_yield`` fans out to every port and every pause timer, so it is only
+registered into ``yield_p2`` and selects one of four compares,
 ``refresh_p2`` at or below ``yield_p2`` plus 0 to 3, which tell whether the
 counter reaches zero in this clock.
 
@@ -452,12 +459,26 @@ slb_qtick
 
 ``slb_qtick`` holds one phase accumulator for all ports, because the port mode
 sets one speed for all.
-It adds the quanta per clock of each of the three speeds to the phase in
-parallel, each in a parallel-prefix adder one bit wider than the phase whose
-top bit is the carry into the whole part, so the port mode only selects the
-yield and the next phase at the end of the clock.
-``tick_yield`` is the whole part of the phase plus the quanta per clock of this
-clock, held at 3, and ``tick_phase`` is the accumulator register.
+The sum φ(c) + Q(c) of a clock is formed in the clock before and registered,
+so that the 128 pause timers and the refresh counters select by a flop, not
+by an adder.
+In clock c - 1 the unit knows φ(c), which is the registered fraction of the
+sum of c - 1 while ``ready`` is high and the phase register itself while it
+is low, and it knows Q(c) from ``cfg_port_mode_next`` and
+``cfg_qpc_*_next``, which already hold a write that completes at c - 1.
+A write to PORT_MODE or a QPC register therefore changes the yield from the
+first clock after its completing clock, as the specification has it.
+The unit adds the next quanta per clock of each of the three speeds to φ(c)
+in parallel, each in a parallel-prefix adder one bit wider than the phase
+whose top bit is the carry into the whole part, and the next port mode
+selects the yield and the fraction.
+The registers are ``qtick_phase_t1``, φ(c), output as ``tick_phase``;
+``qtick_yield_t1``, the whole part of the sum held at 3, output as
+``tick_yield``; and ``qtick_frac_t1``, the fraction of the sum, which is
+φ(c + 1) once ``ready`` is high.
+After reset the phase is zero and the port mode 16 x 50G, so the yield and
+fraction registers reset to the whole part and the fraction of the reset
+QPC_50G.
 slb_pfcrx
 ---------
 

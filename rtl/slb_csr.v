@@ -32,6 +32,10 @@ module slb_csr (
   cfg_qpc_50g,
   cfg_qpc_100g,
   cfg_qpc_400g,
+  cfg_port_mode_next,
+  cfg_qpc_50g_next,
+  cfg_qpc_100g_next,
+  cfg_qpc_400g_next,
   cfg_rx_mode,
   cfg_crd_rsv_size,
   cfg_crd_shr_size,
@@ -239,6 +243,12 @@ module slb_csr (
   output wire [QPC_W-1:0] cfg_qpc_50g;
   output wire [QPC_W-1:0] cfg_qpc_100g;
   output wire [QPC_W-1:0] cfg_qpc_400g;
+  // port mode and quanta per clock of the next clock, with the write that
+  // completes in this clock, so that the quantum tick can work a clock ahead
+  output wire [MODE_W-1:0] cfg_port_mode_next;
+  output wire [QPC_W-1:0] cfg_qpc_50g_next;
+  output wire [QPC_W-1:0] cfg_qpc_100g_next;
+  output wire [QPC_W-1:0] cfg_qpc_400g_next;
   output wire [NUM_PORTS*RX_MODE_W-1:0] cfg_rx_mode;
   output wire [CRD_W-1:0] cfg_crd_rsv_size;
   output wire [NUM_PORTS*CRD_W-1:0] cfg_crd_shr_size;
@@ -703,6 +713,32 @@ module slb_csr (
     end
   end
 
+  // quanta per clock, with their values of the next clock like the port mode
+  wire wr_qpc_50g = wr_fire && (wr_addr == ADDR_QPC_50G);
+  wire wr_qpc_100g = wr_fire && (wr_addr == ADDR_QPC_100G);
+  wire wr_qpc_400g = wr_fire && (wr_addr == ADDR_QPC_400G);
+  wire [QPC_W-1:0] qpc_50g_next = wr_qpc_50g
+    ? (reg_qpc_50g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0]
+    : reg_qpc_50g_q;
+  wire [QPC_W-1:0] qpc_100g_next = wr_qpc_100g
+    ? (reg_qpc_100g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0]
+    : reg_qpc_100g_q;
+  wire [QPC_W-1:0] qpc_400g_next = wr_qpc_400g
+    ? (reg_qpc_400g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0]
+    : reg_qpc_400g_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_qpc_50g_q <= QPC_50G;
+      reg_qpc_100g_q <= QPC_100G;
+      reg_qpc_400g_q <= QPC_400G;
+    end else begin
+      reg_qpc_50g_q <= qpc_50g_next;
+      reg_qpc_100g_q <= qpc_100g_next;
+      reg_qpc_400g_q <= qpc_400g_next;
+    end
+  end
+
   // other global settings
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -710,9 +746,6 @@ module slb_csr (
       reg_pause_time_q <= RESET_PAUSE_TIME;
       reg_min_gap_q <= RESET_MIN_GAP;
       reg_pool_size_q <= {{((NUM_POOLS - 1) * CNT_W) {1'b0}}, RESET_POOL0_SIZE};
-      reg_qpc_50g_q <= QPC_50G;
-      reg_qpc_100g_q <= QPC_100G;
-      reg_qpc_400g_q <= QPC_400G;
       reg_rx_mode_q <= {NUM_PORTS{RX_MODE_PFC}};
       reg_crd_rsv_size_q <= RESET_CRD_RSV_SIZE;
       reg_crd_shr_size_q <= {NUM_PORTS{RESET_CRD_SHR_SIZE}};
@@ -734,15 +767,6 @@ module slb_csr (
         end
         ADDR_MIN_GAP: begin
           reg_min_gap_q <= (reg_min_gap_q & wr_keep[CNT_W-1:0]) | wr_data[CNT_W-1:0];
-        end
-        ADDR_QPC_50G: begin
-          reg_qpc_50g_q <= (reg_qpc_50g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0];
-        end
-        ADDR_QPC_100G: begin
-          reg_qpc_100g_q <= (reg_qpc_100g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0];
-        end
-        ADDR_QPC_400G: begin
-          reg_qpc_400g_q <= (reg_qpc_400g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0];
         end
         ADDR_INT_ENABLE: begin
           int_enable_q <= (int_enable_q & wr_keep[INT_W-1:0]) | wr_data[INT_W-1:0];
@@ -965,6 +989,10 @@ module slb_csr (
   assign cfg_qpc_50g = reg_qpc_50g_q;
   assign cfg_qpc_100g = reg_qpc_100g_q;
   assign cfg_qpc_400g = reg_qpc_400g_q;
+  assign cfg_port_mode_next = port_mode_next;
+  assign cfg_qpc_50g_next = qpc_50g_next;
+  assign cfg_qpc_100g_next = qpc_100g_next;
+  assign cfg_qpc_400g_next = qpc_400g_next;
   assign cfg_rx_mode = reg_rx_mode_q;
   assign cfg_crd_rsv_size = reg_crd_rsv_size_q;
   assign cfg_crd_shr_size = reg_crd_shr_size_q;

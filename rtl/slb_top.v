@@ -126,7 +126,14 @@ module slb_top (
   wire rst_sync_n;
 
   // active configuration
+  // the port mode and the quanta per clock are read here only by the
+  // checkers, since the quantum tick takes their values of the next clock
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MODE_W-1:0] cfg_port_mode;
+  wire [QPC_W-1:0] cfg_qpc_50g;
+  wire [QPC_W-1:0] cfg_qpc_100g;
+  wire [QPC_W-1:0] cfg_qpc_400g;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_PORTS-1:0] cfg_port_en;
   wire [NUM_PGS*CNT_W-1:0] cfg_min_limit;
   wire [NUM_PGS*CNT_W-1:0] cfg_hdrm_limit;
@@ -143,9 +150,10 @@ module slb_top (
   wire [CNT_W-1:0] cfg_ghdrm_size;
   wire [TIME_W-1:0] cfg_pause_time;
   wire [CNT_W-1:0] cfg_min_gap;
-  wire [QPC_W-1:0] cfg_qpc_50g;
-  wire [QPC_W-1:0] cfg_qpc_100g;
-  wire [QPC_W-1:0] cfg_qpc_400g;
+  wire [MODE_W-1:0] cfg_port_mode_next;
+  wire [QPC_W-1:0] cfg_qpc_50g_next;
+  wire [QPC_W-1:0] cfg_qpc_100g_next;
+  wire [QPC_W-1:0] cfg_qpc_400g_next;
   wire [NUM_PORTS*RX_MODE_W-1:0] cfg_rx_mode;
   wire [CRD_W-1:0] cfg_crd_rsv_size;
   wire [NUM_PORTS*CRD_W-1:0] cfg_crd_shr_size;
@@ -279,6 +287,10 @@ module slb_top (
     .cfg_qpc_50g(cfg_qpc_50g),
     .cfg_qpc_100g(cfg_qpc_100g),
     .cfg_qpc_400g(cfg_qpc_400g),
+    .cfg_port_mode_next(cfg_port_mode_next),
+    .cfg_qpc_50g_next(cfg_qpc_50g_next),
+    .cfg_qpc_100g_next(cfg_qpc_100g_next),
+    .cfg_qpc_400g_next(cfg_qpc_400g_next),
     .cfg_rx_mode(cfg_rx_mode),
     .cfg_crd_rsv_size(cfg_crd_rsv_size),
     .cfg_crd_shr_size(cfg_crd_shr_size),
@@ -517,10 +529,10 @@ module slb_top (
     .clk(clk),
     .rst_n(rst_sync_n),
     .ready(ready),
-    .cfg_port_mode(cfg_port_mode),
-    .cfg_qpc_50g(cfg_qpc_50g),
-    .cfg_qpc_100g(cfg_qpc_100g),
-    .cfg_qpc_400g(cfg_qpc_400g),
+    .cfg_port_mode_next(cfg_port_mode_next),
+    .cfg_qpc_50g_next(cfg_qpc_50g_next),
+    .cfg_qpc_100g_next(cfg_qpc_100g_next),
+    .cfg_qpc_400g_next(cfg_qpc_400g_next),
     .tick_yield(tick_yield),
     .tick_phase(tick_phase)
   );
