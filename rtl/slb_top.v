@@ -126,8 +126,9 @@ module slb_top (
   wire rst_sync_n;
 
   // active configuration
-  // the port mode and the quanta per clock are read here only by the
-  // checkers, since the quantum tick takes their values of the next clock
+  // the quantum tick takes the port mode and the quanta per clock of the
+  // next clock, so the port mode is read here only by the bound checkers and
+  // the quanta per clock not at all
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MODE_W-1:0] cfg_port_mode;
   wire [QPC_W-1:0] cfg_qpc_50g;
