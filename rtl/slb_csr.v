@@ -713,19 +713,32 @@ module slb_csr (
     end
   end
 
-  // quanta per clock, with their values of the next clock like the port mode
-  wire wr_qpc_50g = wr_fire && (wr_addr == ADDR_QPC_50G);
-  wire wr_qpc_100g = wr_fire && (wr_addr == ADDR_QPC_100G);
-  wire wr_qpc_400g = wr_fire && (wr_addr == ADDR_QPC_400G);
-  wire [QPC_W-1:0] qpc_50g_next = wr_qpc_50g
-    ? (reg_qpc_50g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0]
-    : reg_qpc_50g_q;
-  wire [QPC_W-1:0] qpc_100g_next = wr_qpc_100g
-    ? (reg_qpc_100g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0]
-    : reg_qpc_100g_q;
-  wire [QPC_W-1:0] qpc_400g_next = wr_qpc_400g
-    ? (reg_qpc_400g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0]
-    : reg_qpc_400g_q;
+  // quanta per clock, with their values of the next clock like the port mode;
+  // one write line each, so that line coverage shows which are written
+  reg [QPC_W-1:0] qpc_50g_next;
+  reg [QPC_W-1:0] qpc_100g_next;
+  reg [QPC_W-1:0] qpc_400g_next;
+
+  always @* begin
+    qpc_50g_next = reg_qpc_50g_q;
+    qpc_100g_next = reg_qpc_100g_q;
+    qpc_400g_next = reg_qpc_400g_q;
+    if (wr_fire) begin
+      case (wr_addr)
+        ADDR_QPC_50G: begin
+          qpc_50g_next = (reg_qpc_50g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0];
+        end
+        ADDR_QPC_100G: begin
+          qpc_100g_next = (reg_qpc_100g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0];
+        end
+        ADDR_QPC_400G: begin
+          qpc_400g_next = (reg_qpc_400g_q & wr_keep[QPC_W-1:0]) | wr_data[QPC_W-1:0];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
