@@ -58,6 +58,7 @@ dv/tests/slb_apb_map_test.sv
 dv/tests/slb_egr_base_test.sv
 dv/tests/slb_pfc_rx_storm_test.sv
 dv/tests/slb_pfc_rx_directed_test.sv
+dv/tests/slb_pfc_qpc_speeds_test.sv
 dv/tests/slb_egr_watchdog_test.sv
 dv/tests/slb_egr_credit_test.sv
 dv/tests/slb_egr_mode_change_test.sv

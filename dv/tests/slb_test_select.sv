@@ -121,6 +121,10 @@ function automatic slb_base_test slb_select_test(string name, slb_env env, int u
       slb_pfc_rx_directed_test t = new(name, env, seed);
       test = t;
     end
+    "pfc_qpc_speeds": begin
+      slb_pfc_qpc_speeds_test t = new(name, env, seed);
+      test = t;
+    end
     "egr_watchdog": begin
       slb_egr_watchdog_test t = new(name, env, seed);
       test = t;
