@@ -401,6 +401,22 @@ with assertions on.
        opcode's, a disabled port, PAUSE in PFC mode) on frames that would
        pause every class, checked on the design's vector at f + 3
      - PFC receive, Where requests meet
+   * - ``pfc_qpc_speeds``
+     - QPC_50G, QPC_100G and QPC_400G each written with two values that
+       are not their reset values (0x0123457 and 0x0800001,
+       0x1000000 and 0x0A5A5A5, 0x2C0FFEE and 0x1FFFFFF, the last two of
+       which yield 2 or 3 quanta a clock and hold the phase still), and
+       three pauses at each value in the port mode that uses it, one of
+       them a time of 1; with Q constant every pause must end exactly at
+       f + 2 + ceil(T / Q) (computed by the test), so a time of at most Q
+       quanta never shows; a QPC write in mid-pause at 50G and at 400G,
+       whose end must lie between the ends at the old and the new value;
+       pauses on ports 0, 1, 2 and 8 loaded at 50G that run on through
+       8 x 100G, 2 x 400G and mode 3 (no port, on QPC_50G) with
+       PAUSE_STATE read on all four ports in each mode, then end at 50G;
+       the scoreboard compares the vector and the reads with the model
+       every clock
+     - Quantum tick, PFC receive, Registers
    * - ``egr_watchdog``
      - a lossless PG charged into headroom and global headroom while every
        class of its egress port is paused for 65,535 quanta, the watchdog
