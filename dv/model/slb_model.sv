@@ -309,6 +309,7 @@ class slb_model;
   // counters
   slb_counts view;
   slb_counts committed;
+  slb_counts release_view;
   int service_pool[];
   slb_clock_record history[$];
 
@@ -372,6 +373,7 @@ class slb_model;
     ecn_active = new[num_queues * ECN_FIELDS];
     view = new(num_pgs);
     committed = new(num_pgs);
+    release_view = new(num_pgs);
     service_pool = new[num_pgs];
     wm_pg_hdrm = new[num_pgs];
     wm_queue = new[num_queues];
@@ -1086,7 +1088,6 @@ class slb_model;
   function void step(slb_pins pins, slb_pins out, longint clock);
     slb_clock_record rec;
     slb_clock_record done_rec;
-    slb_counts release_view;
     bit [4:0] raised = 0;
     bit [4:0] cleared = 0;
     bit apb_complete;
@@ -1137,8 +1138,8 @@ class slb_model;
     // lanes of this clock
     rec = new();
     rec.clock = clock;
-    release_view = new(num_pgs);
-    release_view.copy_from(view);
+    // the release view is copied only in a clock with a release
+    if (pins.rel_valid[0] || pins.rel_valid[1] || pins.rel_valid[2]) release_view.copy_from(view);
     for (int k = 0; k < NUM_LANES; k++) begin
       if (pins.rel_valid[k]) release_lane(pins, k, release_view, rec);
     end

@@ -105,6 +105,16 @@ class slb_scoreboard #(
     checks++;
     checks_by_kind[kind]++;
     if (!$isunknown(got) && got == want) return;
+    mismatch(kind, where, want, got);
+  endfunction
+
+  // passed checks of one kind, counted at once
+  function void count(string kind, int passed);
+    checks += passed;
+    checks_by_kind[kind] += passed;
+  endfunction
+
+  function void mismatch(string kind, string where, int want, logic [31:0] got);
     errors++;
     if (errors_by_kind.exists(kind)) errors_by_kind[kind]++;
     else errors_by_kind[kind] = 1;
@@ -152,36 +162,47 @@ class slb_scoreboard #(
     check_queues("egr", "eligible", expected.egr_eligible, slb_model::MAX_QUEUES'(vif.egr_eligible));
     check_queues("egr", "flush", expected.egr_flush, slb_model::MAX_QUEUES'(vif.egr_flush));
 
+    // messages are formatted only for a mismatch, because these checks run every clock
     for (int k = 0; k < 3; k++) begin
-      string lane = $sformatf("lane %0d", k);
-      logic [31:0] bucket;
-      logic [31:0] reason;
-      check_bit("adm_rsp", {lane, " valid"}, expected.adm_rsp_valid[k], vif.adm_rsp_valid[k]);
+      logic [31:0] bucket = {30'd0, vif.adm_rsp_bucket[k*2+:2]};
+      logic [31:0] reason = {29'd0, vif.adm_rsp_reason[k*3+:3]};
+      if (vif.adm_rsp_valid[k] !== logic'(expected.adm_rsp_valid[k]))
+        mismatch("adm_rsp", $sformatf("lane %0d valid", k), expected.adm_rsp_valid[k], {31'd0, vif.adm_rsp_valid[k]});
+      count("adm_rsp", 1);
       if (expected.adm_rsp_valid[k]) begin
-        check_bit("adm_rsp", {lane, " admit"}, expected.adm_rsp_admit[k], vif.adm_rsp_admit[k]);
-        bucket = {30'd0, vif.adm_rsp_bucket[k*2+:2]};
-        reason = {29'd0, vif.adm_rsp_reason[k*3+:3]};
-        check("adm_rsp", {lane, " bucket"}, expected.adm_rsp_bucket[k], bucket);
-        check("adm_rsp", {lane, " reason"}, expected.adm_rsp_reason[k], reason);
+        if (vif.adm_rsp_admit[k] !== logic'(expected.adm_rsp_admit[k]))
+          mismatch("adm_rsp", $sformatf("lane %0d admit", k), expected.adm_rsp_admit[k], {31'd0, vif.adm_rsp_admit[k]});
+        if ($isunknown(bucket) || bucket != expected.adm_rsp_bucket[k])
+          mismatch("adm_rsp", $sformatf("lane %0d bucket", k), expected.adm_rsp_bucket[k], bucket);
+        if ($isunknown(reason) || reason != expected.adm_rsp_reason[k])
+          mismatch("adm_rsp", $sformatf("lane %0d reason", k), expected.adm_rsp_reason[k], reason);
+        count("adm_rsp", 3);
       end
-      check_bit("rel_rsp", {lane, " valid"}, expected.rel_rsp_valid[k], vif.rel_rsp_valid[k]);
+      if (vif.rel_rsp_valid[k] !== logic'(expected.rel_rsp_valid[k]))
+        mismatch("rel_rsp", $sformatf("lane %0d valid", k), expected.rel_rsp_valid[k], {31'd0, vif.rel_rsp_valid[k]});
+      count("rel_rsp", 1);
       if (expected.rel_rsp_valid[k]) begin
-        check_bit("rel_rsp", {lane, " ce"}, expected.rel_rsp_ce[k], vif.rel_rsp_ce[k]);
-        check_bit("rel_rsp", {lane, " uflow"}, expected.rel_rsp_uflow[k], vif.rel_rsp_uflow[k]);
+        if (vif.rel_rsp_ce[k] !== logic'(expected.rel_rsp_ce[k]))
+          mismatch("rel_rsp", $sformatf("lane %0d ce", k), expected.rel_rsp_ce[k], {31'd0, vif.rel_rsp_ce[k]});
+        if (vif.rel_rsp_uflow[k] !== logic'(expected.rel_rsp_uflow[k]))
+          mismatch("rel_rsp", $sformatf("lane %0d uflow", k), expected.rel_rsp_uflow[k], {31'd0, vif.rel_rsp_uflow[k]});
+        count("rel_rsp", 2);
       end
     end
 
     for (int p = 0; p < num_ports; p++) begin
-      string port = $sformatf("port %0d", p);
-      check_bit("pfc_req", {port, " valid"}, expected.pfc_valid[p], vif.pfc_req_valid[p]);
+      if (vif.pfc_req_valid[p] !== logic'(expected.pfc_valid[p]))
+        mismatch("pfc_req", $sformatf("port %0d valid", p), expected.pfc_valid[p], {31'd0, vif.pfc_req_valid[p]});
       for (int i = 0; i < num_prios; i++) begin
         int pg = p * num_prios + i;
         logic [31:0] pause = {16'd0, vif.pfc_req_time[pg*16+:16]};
-        check_bit("pfc_req", $sformatf("%s cev %0d", port, i), expected.pfc_cev[pg],
-                  vif.pfc_req_cev[pg]);
-        check("pfc_req", $sformatf("%s time %0d", port, i), expected.pfc_time[pg], pause);
+        if (vif.pfc_req_cev[pg] !== logic'(expected.pfc_cev[pg]))
+          mismatch("pfc_req", $sformatf("port %0d cev %0d", p, i), expected.pfc_cev[pg], {31'd0, vif.pfc_req_cev[pg]});
+        if ($isunknown(pause) || pause != expected.pfc_time[pg])
+          mismatch("pfc_req", $sformatf("port %0d time %0d", p, i), expected.pfc_time[pg], pause);
       end
     end
+    count("pfc_req", num_ports * (1 + 2 * num_prios));
 
     // pready is defined in access clocks, and low everywhere while ready is low
     if (access || !expected.ready) check_bit("apb", "pready", expected.pready, vif.pready);
