@@ -18,7 +18,7 @@ case "$sims" in
   *) echo "run_tests: SIMS is both, second or verilator, not $sims"; echo "0 passed, 1 failed"; exit 1 ;;
 esac
 mkdir -p "$out"
-rm -f "$out"/*.result "$out"/*.seconds "$out"/*.coverage.dat
+rm -f "$out"/*.result "$out"/*.seconds "$out"/*.cpu "$out"/*.coverage.dat
 
 for var in VL_BUILD VL_RUN SIM2_NAME SIM2_RUN; do
   if [ -z "${!var:-}" ]; then
@@ -58,11 +58,13 @@ fi
 # Verilator runs wait for it.
 rm -f "$out/verilator_build.done"
 [ "$sims" != second ] && (
+  build_start=$SECONDS
   if eval "$VL_BUILD" > "$out/verilator_build.log" 2>&1; then
     echo 1 > "$out/verilator_build.done"
   else
     echo 0 > "$out/verilator_build.done"
   fi
+  echo "$((SECONDS - build_start))" > "$out/verilator_build.seconds"
 ) &
 build_pid=$!
 
@@ -86,7 +88,10 @@ run_one() {
   local coverage="$out/${name}_${seed}.${sim}.coverage.dat"
   rm -f "$capture" "$capture".* "$coverage"
   [ -f "$post" ] && cmd="$cmd +PFC_CAPTURE=$capture"
-  TEST=$name SEED=$seed COVERAGE_FILE=$coverage timeout "$limit" bash -c "$cmd" > "$log" 2>&1
+  # processor time goes beside the wall-clock time, because the machine is shared
+  local TIMEFORMAT='%U %S'
+  { time TEST=$name SEED=$seed COVERAGE_FILE=$coverage timeout "$limit" bash -c "$cmd" > "$log" 2>&1; } \
+    2> "$out/${name}_${seed}.${sim}.cpu"
   status=$?
   if [ $status -eq 124 ]; then
     echo "timed out after ${limit}s" > "$out/${name}_${seed}.${sim}.result"
