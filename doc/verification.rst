@@ -473,6 +473,93 @@ A change of one RTL line then recompiles only the few files it reaches.
 ``make lint`` runs its four checks as separate targets, so ``make -j``
 runs them side by side.
 
+Every precompiled header of the Verilator model includes the headers of all
+classes and of the flattened design, so a change that adds a member or a
+method to any testbench class, or a signal to the design, changes the
+precompiled header and recompiles every object, ccache or not.
+
+Run time
+~~~~~~~~
+
+Each run writes its wall-clock seconds to ``name_seed.sim.seconds`` and its
+processor seconds (user and system) to ``name_seed.sim.cpu`` in ``tests`` of
+the build folder, and the Verilator build writes
+``verilator_build.seconds``.
+On a shared machine the processor time is the figure to compare, because
+the wall-clock time grows with the load.
+
+The Verilator model is almost all design.
+Verilator turns the testbench into 94 MB of C++ for the clocked and
+combinational logic, 85 MB of run-once code (initial values, coverage
+points and the settle pass) and 2.7 MB for the testbench classes.
+The table counts the references to instance state in the clocked and
+combinational code, which is where the design's evaluation in every clock
+runs.
+It is a count of code, not a profile of a run.
+
+.. list-table:: References to instance state in the Verilator model's clocked code
+   :header-rows: 1
+
+   * - part
+     - share
+   * - ``slb_adm``
+     - 31.3%
+   * - ``slb_cnt``
+     - 22.2%
+   * - ``slb_egr``
+     - 15.9%
+   * - ``slb_csr`` (the statistic counters apart)
+     - 9.3%
+   * - ``slb_pfcrx``
+     - 9.0%
+   * - ``slb_rel``, ``slb_pfctx``, ``slb_ecn``, ``slb_qtick`` and the reset
+       synchronizer
+     - 5.2%
+   * - the six bound checkers
+     - 5.4%
+   * - the nets between the testbench and ``slb_top``
+     - 2.2%
+
+Two pieces of per-clock work in the testbench were removed.
+The scoreboard formatted 275 message strings in every clock, one for each
+port and for each class-enable bit and time of the PFC request and one for
+each response lane, whether its checks passed or not, and now formats one
+only for a mismatch.
+The reference model copied its counter view of all 128 PGs and queues for
+the release lanes in every clock, and now copies it only in a clock with a
+release.
+Each window below was run once before and once after these changes, side by
+side on the shared 8-processor machine at a load of about 55, with the
+second simulator's command of ``make test`` (``SIM2_RUN``) and
+``+MAX_CLOCKS`` to end the run.
+
+.. list-table:: Processor time in the second simulator
+   :header-rows: 1
+
+   * - run
+     - before
+     - after
+   * - ``pfc_rx_storm_50g`` seed 9, clocks 2,000 to 40,000 (the difference
+       of two runs)
+     - 28.9 s, 1,320 clocks a second
+     - 26.8 s, 1,420 clocks a second
+   * - ``incast_8to1_lossless`` seed 3, the first 20,000 clocks with the
+       compile
+     - 50.9 s
+     - 47.4 s
+
+Both are single runs on a loaded machine, so the difference of about 7% is
+near the spread between repeats.
+The same changes have not been timed in Verilator, whose build did not
+finish on that machine.
+The last figure for Verilator is that of ``.ci/run`` in the README, 653 s
+of wall-clock time on an idle machine for the Verilator run of
+``pfc_rx_storm_50g``, which is about 500 clocks a second.
+The egress model (``slb_egress_model``) also repeats per-clock work over all
+128 queues: it allocates four arrays of 128 entries in every clock, copies
+every queue's pending returns and storm flags, and steps every queue's
+timer and watchdog whether or not anything changed.
+
 Coverage
 --------
 
