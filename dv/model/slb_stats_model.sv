@@ -32,6 +32,10 @@ class slb_stats_model;
   int delayed[];
   int current[];
 
+  // entries with events in this clock and in the clock before, the only ones an update moves
+  int counted[$];
+  int landing[$];
+
   // times each counter passed 0xFFFFFFFF, for the tests
   int wraps[];
   int clears;
@@ -67,6 +71,8 @@ class slb_stats_model;
       current[i] = 0;
       wraps[i] = 0;
     end
+    counted.delete();
+    landing.delete();
     clears = 0;
   endfunction
 
@@ -116,7 +122,9 @@ class slb_stats_model;
 
   function void count(int kind, int entry, int events = 1);
     int index = index_of(kind, entry);
-    if (index >= 0) current[index] += events;
+    if (index < 0 || events == 0) return;
+    if (current[index] == 0) counted.push_back(index);
+    current[index] += events;
   endfunction
 
   // writes complete before the clock's update, so the written value takes the events of the
@@ -132,13 +140,19 @@ class slb_stats_model;
 
   // the events of the clock before are counted, and this clock's wait one clock
   function void advance();
-    foreach (value[i]) begin
+    foreach (landing[n]) begin
+      int i = landing[n];
       longint sum = longint'(value[i]) + longint'(delayed[i]);
       if (sum > 64'hFFFF_FFFF) wraps[i]++;
       value[i] = sum[31:0];
-      delayed[i] = current[i];
-      current[i] = 0;
+      delayed[i] = 0;
     end
+    foreach (counted[n]) begin
+      delayed[counted[n]] = current[counted[n]];
+      current[counted[n]] = 0;
+    end
+    landing = counted;
+    counted.delete();
   endfunction
 
   // for the tests
