@@ -520,7 +520,7 @@ It is a count of code, not a profile of a run.
    * - the nets between the testbench and ``slb_top``
      - 2.2%
 
-Two pieces of per-clock work in the testbench were removed.
+Three pieces of per-clock work in the testbench were removed.
 The scoreboard formatted 275 message strings in every clock, one for each
 port and for each class-enable bit and time of the PFC request and one for
 each response lane, whether its checks passed or not, and now formats one
@@ -528,6 +528,9 @@ only for a mismatch.
 The reference model copied its counter view of all 128 PGs and queues for
 the release lanes in every clock, and now copies it only in a clock with a
 release.
+The statistics model stepped all 347 counters through their two-clock delay
+in every clock, and now steps only those with events in the last two
+clocks.
 Each window below was run once before and once after these changes, side by
 side on the shared 8-processor machine at a load of about 55, with the
 second simulator's command of ``make test`` (``SIM2_RUN``) and
@@ -550,6 +553,10 @@ second simulator's command of ``make test`` (``SIM2_RUN``) and
 
 Both are single runs on a loaded machine, so the difference of about 7% is
 near the spread between repeats.
+The statistics change was timed the same way, later and at a load of about
+15 to 25: clocks 2,000 to 40,000 of ``pfc_rx_storm_50g`` took 23.4 s
+without it and 22.3 s with it (1,630 and 1,710 clocks a second).
+The figures of the two tables differ mostly by the load.
 The same changes have not been timed in Verilator, whose build did not
 finish on that machine.
 The last figure for Verilator is that of ``.ci/run`` in the README, 653 s
