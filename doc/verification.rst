@@ -557,6 +557,11 @@ The statistics change was timed the same way, later and at a load of about
 15 to 25: clocks 2,000 to 40,000 of ``pfc_rx_storm_50g`` took 23.4 s
 without it and 22.3 s with it (1,630 and 1,710 clocks a second).
 The figures of the two tables differ mostly by the load.
+In one ``make -j 6 JOBS=8 lint test elab`` after all three changes, at a
+load of 12 to 33, the second simulator's whole runs took these processor
+times (compile included): ``pfc_rx_storm_50g`` seed 9 136 s,
+``incast_8to1_lossless`` seed 3 54 s, ``ecn_ramp`` seed 1 47 s and
+``pfc_qpc_speeds`` seed 1 30 s.
 The same changes have not been timed in Verilator, whose build did not
 finish on that machine.
 The last figure for Verilator is that of ``.ci/run`` in the README, 653 s
