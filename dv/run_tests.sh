@@ -22,7 +22,7 @@ case "$sims" in
 esac
 full_size=16x8
 mkdir -p "$out"
-rm -f "$out"/*.result "$out"/*.seconds "$out"/*.coverage.dat
+rm -f "$out"/*.result "$out"/*.seconds "$out"/*.cpu "$out"/*.coverage.dat
 
 # a size within the register map, at most 16 ports and 8 priorities
 size_ok() {
@@ -117,11 +117,13 @@ for size in "${sizes[@]}"; do
     SIZE_DEFINES=$(size_defines "$size")
     SIZE_SUFFIX=$(size_suffix "$size")
     [ "$size" = "$full_size" ] || renice -n 10 -p $BASHPID > /dev/null 2>&1
+    build_start=$SECONDS
     if eval "$VL_BUILD" > "$out/verilator_build$(size_tag "$size").log" 2>&1; then
       echo 1 > "$done_file"
     else
       echo 0 > "$done_file"
     fi
+    echo "$((SECONDS - build_start))" > "$out/verilator_build$(size_tag "$size").seconds"
   ) &
   build_pids+=($!)
 done
@@ -149,8 +151,10 @@ run_one() {
   local coverage="$out/$run.coverage.dat"
   rm -f "$capture" "$capture".* "$coverage"
   [ -f "$post" ] && cmd="$cmd +PFC_CAPTURE=$capture"
-  TEST=$name SEED=$seed COVERAGE_FILE=$coverage SIZE_DEFINES=$(size_defines "$size") \
-    SIZE_SUFFIX=$(size_suffix "$size") timeout "$limit" bash -c "$cmd" > "$log" 2>&1
+  # processor time goes beside the wall-clock time, because the machine is shared
+  local TIMEFORMAT='%U %S'
+  { time TEST=$name SEED=$seed COVERAGE_FILE=$coverage SIZE_DEFINES=$(size_defines "$size") \
+    SIZE_SUFFIX=$(size_suffix "$size") timeout "$limit" bash -c "$cmd" > "$log" 2>&1; } 2> "$out/$run.cpu"
   status=$?
   if [ $status -eq 124 ]; then
     echo "timed out after ${limit}s" > "$out/$run.result"
