@@ -5,16 +5,23 @@ class slb_egr_contract_test extends slb_egr_base_test;
   bit reading;
   int credit_reads;
 
+  // the processes that run side by side draw from their own generators, so that both
+  // simulators see the same stimulus whatever order they wake them in
+  slb_rand reader_rng;
+  slb_rand returns_rng;
+
   function new(string name, slb_env env, int unsigned seed);
     super.new(name, env, seed);
     max_clocks = 120000;
+    reader_rng = rng.fork_child();
+    returns_rng = rng.fork_child();
   endfunction
 
   // the port's credit registers over and over, each compared with the model
   task credit_reader();
     bit [31:0] data;
     while (reading) begin
-      int q = (send_queues.size() > 0) ? send_queues[rng.range(0, send_queues.size() - 1)] : PORT * num_prios;
+      int q = (send_queues.size() > 0) ? send_queues[reader_rng.range(0, send_queues.size() - 1)] : PORT * num_prios;
       reg_read(entry_addr(REG_CRD_SHR_USED, PORT), data);
       reg_read(crd_used_addr(q), data);
       credit_reads += 2;
@@ -25,8 +32,8 @@ class slb_egr_contract_test extends slb_egr_base_test;
   // of three 63-cell releases a clock
   task vary_returns();
     while (reading) begin
-      env.crd.speedup = rng.chance(30) ? rng.range(4, 64) : rng.range(200, 4000);
-      env.crd.max_delay = rng.range(0, 40);
+      env.crd.speedup = returns_rng.chance(30) ? returns_rng.range(4, 64) : returns_rng.range(200, 4000);
+      env.crd.max_delay = returns_rng.range(0, 40);
       wait_clocks(100);
     end
   endtask
