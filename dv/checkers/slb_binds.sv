@@ -28,7 +28,14 @@ bind slb_top slb_cnt_checker #(
   .cnt_q_depth(cnt_q_depth),
   .cnt_pool_used(cnt_pool_used),
   .cnt_ghdrm_used(cnt_ghdrm_used),
-  .cnt_total(cnt_total)
+  .cnt_total(cnt_total),
+  .cnt_pg_pool(cnt_pg_pool),
+  .adm_rv_valid(adm_rv_valid),
+  .adm_rv_pg(adm_rv_pg),
+  .adm_rv_queue(adm_rv_queue),
+  .adm_pg_busy(adm_pg_busy),
+  .rel_rsp_valid(rel_rsp_valid),
+  .rel_rsp_uflow(rel_rsp_uflow)
 );
 
 bind slb_top slb_pfctx_checker #(

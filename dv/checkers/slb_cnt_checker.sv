@@ -25,7 +25,14 @@ module slb_cnt_checker (
   cnt_q_depth,
   cnt_pool_used,
   cnt_ghdrm_used,
-  cnt_total
+  cnt_total,
+  cnt_pg_pool,
+  adm_rv_valid,
+  adm_rv_pg,
+  adm_rv_queue,
+  adm_pg_busy,
+  rel_rsp_valid,
+  rel_rsp_uflow
 );
   parameter NUM_PORTS = 16;
   parameter NUM_PRIOS = 8;
@@ -58,6 +65,13 @@ module slb_cnt_checker (
   input logic [NUM_POOLS*CNT_W-1:0] cnt_pool_used;
   input logic [CNT_W-1:0] cnt_ghdrm_used;
   input logic [CNT_W-1:0] cnt_total;
+  input logic [NUM_PGS*POOL_W-1:0] cnt_pg_pool;
+  input logic [NUM_LANES-1:0] adm_rv_valid;
+  input logic [NUM_LANES*PG_W-1:0] adm_rv_pg;
+  input logic [NUM_LANES*QUEUE_W-1:0] adm_rv_queue;
+  input logic [NUM_PGS-1:0] adm_pg_busy;
+  input logic [NUM_LANES-1:0] rel_rsp_valid;
+  input logic [NUM_LANES-1:0] rel_rsp_uflow;
 
   // counters and sums are held wide and signed, so a wrap or a negative value shows
   localparam int WIDE_W = 24;
@@ -355,5 +369,72 @@ module slb_cnt_checker (
     a_adm_cells: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
       adm_cm_valid[k] |-> cells(adm_cm_cells, k) != 0)
       else $error("admission lane %0d commits zero cells", k);
+  end
+  // each pool's use is the shared count of the PGs that follow it
+  wide_t pool_pg_sum[NUM_POOLS];
+
+  always_comb begin
+    for (int k = 0; k < NUM_POOLS; k++) pool_pg_sum[k] = '0;
+    for (int pg = 0; pg < NUM_PGS; pg++)
+      pool_pg_sum[cnt_pg_pool[pg*POOL_W+:POOL_W]] += field(cnt_pg_shared, pg);
+  end
+
+  for (genvar k = 0; k < NUM_POOLS; k++) begin : g_pool
+    a_pool_split: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
+      pool_pg_sum[k] == wide_t'(cnt_pool_used[k*CNT_W+:CNT_W]))
+      else $error("pool %0d use %0d against a shared count of %0d in its pgs", k,
+                  cnt_pool_used[k*CNT_W+:CNT_W], pool_pg_sum[k]);
+  end
+
+  // the queue depths sum to the buffer total until a release underflows, whose
+  // response comes two clocks after the counters show its commit
+  logic uflow_seen;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) uflow_seen <= 1'b0;
+    else if ((rel_rsp_valid & rel_rsp_uflow) != '0) uflow_seen <= 1'b1;
+  end
+
+  a_queue_total: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
+    1'b1 ##2 !uflow_seen && (rel_rsp_valid & rel_rsp_uflow) == '0 |->
+    $past(queue_sum, 2) == $past(wide_t'(cnt_total), 2))
+    else $error("queue depths sum to %0d and the buffer total is %0d with no underflow",
+                $past(queue_sum, 2), $past(cnt_total, 2));
+
+  // a level rises only by an admission commit of the clock before
+  for (genvar pg = 0; pg < NUM_PGS; pg++) begin : g_level
+    logic commit;
+
+    always_comb begin
+      commit = 1'b0;
+      for (int k = 0; k < NUM_LANES; k++)
+        if (adm_cm_valid[k] && lane_index(adm_cm_pg, k) == pg &&
+            adm_cm_bucket[k*BUCKET_W+:BUCKET_W] != BUCKET_MIN)
+          commit = 1'b1;
+    end
+
+    a_level_rise: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
+      !commit |=> cnt_pg_level[pg*CNT_W+:CNT_W] <= $past(cnt_pg_level[pg*CNT_W+:CNT_W]))
+      else $error("pg %0d level rose without an admission commit", pg);
+  end
+
+  // an admission commit carries the PG and queue that resolved on its lane a
+  // clock before, and a shared charge the pool that its busy PG follows
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_commit
+    wire [PG_W-1:0] commit_pg = adm_cm_pg[k*PG_W+:PG_W];
+
+    a_commit_lane: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
+      adm_rv_valid[k] ##1 adm_cm_valid[k] |-> adm_cm_pg[k*PG_W+:PG_W] == $past(adm_rv_pg[k*PG_W+:PG_W]) &&
+      adm_cm_queue[k*QUEUE_W+:QUEUE_W] == $past(adm_rv_queue[k*QUEUE_W+:QUEUE_W]))
+      else $error("admission lane %0d commits another pg or queue than resolved", k);
+
+    a_commit_resolved: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
+      1'b1 ##1 adm_cm_valid[k] |-> $past(adm_rv_valid[k]))
+      else $error("admission lane %0d commits without a resolving request", k);
+
+    a_commit_pool: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
+      adm_cm_valid[k] && adm_cm_bucket[k*BUCKET_W+:BUCKET_W] == BUCKET_SHARED |->
+      adm_pg_busy[commit_pg] && adm_cm_pool[k*POOL_W+:POOL_W] == cnt_pg_pool[commit_pg*POOL_W+:POOL_W])
+      else $error("admission lane %0d charges shared cells to a pool its pg does not follow", k);
   end
 endmodule

@@ -240,6 +240,13 @@ module slb_pfctx_checker (
         else $error("port %0d: xon for priority %0d at level %0d above the xon threshold", p, i,
                     level[PG]);
 
+      // a pg that goes from xon to xoff is in the request of the clock after, with
+      // the pause time of the clock before, unless it has left xoff again
+      a_xoff_rise: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
+        $past(!pg_xoff[PG], 2) && $past(pg_xoff[PG] && ready && cfg_port_en[p]) && pg_xoff[PG] |->
+        pfc_req_valid[p] && cev[i] && class_time == $past(cfg_pause_time))
+        else $error("port %0d: priority %0d went xoff without a request in the next clock", p, i);
+
       // an event on an xon pg reaches the port two clocks later, unless the pg left xoff again;
       // written with $past because Verilator skips a two-clock antecedent before |=> a || b
       a_xoff_latency: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
