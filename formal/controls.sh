@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # usage: controls.sh OUT [ID...]
 # Applies each row of formal/controls.tsv to its own copy of rtl/ and runs
-# the row's task of formal/slb_props.sby on it. A row is caught when the task
-# ends in FAIL on the row's assertion; a pass, another assertion, an error or
-# a time-out is a miss. Exit 0 only when every row is caught.
+# the row's task of formal/slb_props.sby on it as a bounded check to the row's
+# depth, so that a failure is a trace from reset and not a failed induction
+# step. A row is caught when the task ends in FAIL on the row's assertion; a
+# pass, another assertion, an error or a time-out is a miss. Exit 0 only when
+# every row is caught.
 set -u
 cd "$(dirname "$0")/.." || exit 2
 root=$PWD
@@ -22,15 +24,16 @@ if ! command -v sby > /dev/null; then
 fi
 
 run_row() {
-  local id=$1 task=$2 file=$3 line=$4 old=$5 new=$6 tree=$out/$1/tree start=$SECONDS
+  local id=$1 task=$2 depth=$3 file=$4 line=$5 old=$6 new=$7 tree=$out/$1/tree start=$SECONDS
   rm -rf "${out:?}/$id"
   mkdir -p "$tree"
   cp -r rtl "$tree/rtl"
   ln -s "$root/dv" "$tree/dv"
   # no waveform, because writing it for the whole block takes longer than the proof
   mkdir -p "$tree/formal"
-  cp formal/slb_formal_top.sv formal/files.f "$tree/formal/"
-  sed 's/^\[options\]$/[options]\nvcd off/' formal/slb_props.sby > "$tree/formal/slb_props.sby"
+  cp formal/*.sv formal/files.f "$tree/formal/"
+  sed -e 's/^\[options\]$/[options]\nvcd off/' -e "s/^$task: mode prove$/$task: mode bmc/" \
+    -e "s/^$task: depth .*/$task: depth $depth/" formal/slb_props.sby > "$tree/formal/slb_props.sby"
   local at
   at=$(locate "$file" "$line" "$old")
   case "$at" in
@@ -52,12 +55,12 @@ run_row() {
 ids=()
 wanted=()
 running=0
-while IFS=$'\t' read -r id task assertion file line old new _; do
+while IFS=$'\t' read -r id task assertion depth file line old new _; do
   case "$id" in ''|'#'*|id) continue ;; esac
   if [ ${#only[@]} -gt 0 ] && [[ ! " ${only[*]} " =~ " $id " ]]; then continue; fi
   ids+=("$id")
   wanted+=("$assertion")
-  run_row "$id" "$task" "$file" "$line" "$old" "$new" &
+  run_row "$id" "$task" "$depth" "$file" "$line" "$old" "$new" &
   running=$((running + 1))
   if [ "$running" -ge "$jobs" ]; then
     wait -n

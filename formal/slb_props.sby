@@ -1,34 +1,59 @@
 [tasks]
-latency
-counters
-view
-pfc
+adm
+cons
+pfctx
+egr
+cons_cover
+pfctx_cover
+egr_cover
 
 [options]
-latency: mode prove
-counters: mode bmc
-counters: depth 11
-view: mode bmc
-view: depth 11
-pfc: mode bmc
-pfc: depth 14
+adm: mode prove
+adm: depth 6
+cons: mode prove
+cons: depth 8
+pfctx: mode prove
+pfctx: depth 4
+egr: mode prove
+egr: depth 4
+cons_cover: mode cover
+cons_cover: depth 14
+pfctx_cover: mode cover
+pfctx_cover: depth 12
+egr_cover: mode cover
+egr_cover: depth 8
 timeout 1500
 
 [engines]
-latency: abc pdr
-counters: smtbmc bitwuzla
-view: smtbmc bitwuzla
-pfc: smtbmc --nopresat yices
+adm: smtbmc yices
+cons: smtbmc bitwuzla
+pfctx: smtbmc yices
+egr: smtbmc bitwuzla
+cons_cover: smtbmc yices
+pfctx_cover: smtbmc yices
+egr_cover: smtbmc yices
 
 [script]
-latency: read_slang -D FORMAL -G CHECKS=1 -G READS=0 -f files.f --top slb_formal_top
-counters: read_slang -D FORMAL -G CHECKS=2 -G READS=1 -f files.f --top slb_formal_top
-view: read_slang -D FORMAL -G CHECKS=4 -G READS=0 -f files.f --top slb_formal_top
-pfc: read_slang -D FORMAL -G CHECKS=24 -G READS=0 -G RELEASES=0 -f files.f --top slb_formal_top
-prep -top slb_formal_top
+adm: read_slang -D FORMAL -f files.f --top slb_adm_harness
+cons: read_slang -D FORMAL -f files.f --top slb_cons_harness
+pfctx: read_slang -D FORMAL -f files.f --top slb_pfctx_harness
+egr: read_slang -D FORMAL -f files.f --top slb_egr_harness
+cons_cover: read_slang -D FORMAL -D COVER -f files.f --top slb_cons_harness
+pfctx_cover: read_slang -D FORMAL -D COVER -f files.f --top slb_pfctx_harness
+egr_cover: read_slang -D FORMAL -D COVER -f files.f --top slb_egr_harness
+adm: prep -top slb_adm_harness
+cons: prep -top slb_cons_harness
+cons_cover: prep -top slb_cons_harness
+pfctx: prep -top slb_pfctx_harness
+pfctx_cover: prep -top slb_pfctx_harness
+egr: prep -top slb_egr_harness
+egr_cover: prep -top slb_egr_harness
 
 [files]
 rtl rtl
 checkers dv/checkers
-slb_formal_top.sv formal/slb_formal_top.sv
 files.f formal/files.f
+slb_adm_harness.sv formal/slb_adm_harness.sv
+slb_cons_harness.sv formal/slb_cons_harness.sv
+slb_pfctx_harness.sv formal/slb_pfctx_harness.sv
+slb_egr_harness.sv formal/slb_egr_harness.sv
