@@ -111,7 +111,7 @@ synth: filelist
 	@$(SYNTH_RUN) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(SYNTH_REPORT) > $(SYNTH_DIR)/report.txt; status=$$?; cat $(SYNTH_DIR)/report.txt; exit $$status
 
-# port properties proved on slb_top at 2 ports by 2 priorities, the harness's size
+# invariants proved on unit harnesses at 2 ports by 2 priorities
 formal: filelist
 	@FORMAL_JOBS=$(JOBS) formal/run.sh $(BUILD)/formal
 

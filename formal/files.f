@@ -20,5 +20,6 @@ rtl/slb_egr_wd.v
 checkers/slb_xon_level_checker.sv
 slb_adm_harness.sv
 slb_cons_harness.sv
+slb_rel_harness.sv
 slb_pfctx_harness.sv
 slb_egr_harness.sv

@@ -8,7 +8,7 @@ cd "$(dirname "$0")/.." || exit 2
 out=${1:-build/formal}
 shift
 tasks=("$@")
-[ ${#tasks[@]} -gt 0 ] || tasks=(adm cons pfctx egr cons_cover pfctx_cover egr_cover)
+[ ${#tasks[@]} -gt 0 ] || tasks=(adm cons rel pfctx egr rel_cover pfctx_cover egr_cover)
 jobs=${FORMAL_JOBS:-2}
 config=formal/slb_props.sby
 

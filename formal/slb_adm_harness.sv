@@ -217,4 +217,23 @@ module slb_adm_harness (
     end
 
   a_adm_commit: assert property (@(posedge clk) !rst_n || lane_ok == '1);
+
+  // a request resolving in A3 keeps its PG busy from A1 on
+  logic [NUM_PGS-1:0] busy_q1;
+  logic [NUM_PGS-1:0] busy_q2;
+  logic [NUM_LANES-1:0] busy_ok;
+
+  always_ff @(posedge clk) begin
+    busy_q1 <= pg_busy;
+    busy_q2 <= busy_q1;
+  end
+
+  always_comb
+    for (int k = 0; k < NUM_LANES; k++) begin
+      logic [PG_W-1:0] pg;
+      pg = rv_pg[k*PG_W+:PG_W];
+      busy_ok[k] = !rv_valid[k] || (pg_busy[pg] && busy_q1[pg] && busy_q2[pg]);
+    end
+
+  a_busy_span: assert property (@(posedge clk) !rst_n || busy_ok == '1);
 endmodule
