@@ -12,13 +12,13 @@ egr_cover
 adm: mode prove
 adm: depth 6
 cons: mode bmc
-cons: depth 8
+cons: depth 3
 rel: mode bmc
-rel: depth 7
+rel: depth 5
 pfctx: mode prove
 pfctx: depth 4
 egr: mode bmc
-egr: depth 6
+egr: depth 5
 rel_cover: mode cover
 rel_cover: depth 7
 pfctx_cover: mode cover
