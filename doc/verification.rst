@@ -1054,6 +1054,16 @@ an error, so the test fails in either simulator.
      - ``a_pg_level``, ``a_rel_parts``, ``a_adm_cells``
      - the level counter is S + H + G, a release drains at most 63 cells,
        and an admission commits at least one cell
+   * -
+     - ``a_pool_split``, ``a_queue_total``, ``a_level_rise``
+     - each pool's use is the shared count of the PGs that follow it, the
+       queue depths sum to the buffer total until a release underflows, and
+       a level rises only in the clock after an admission commit of its PG
+   * -
+     - ``a_commit_lane``, ``a_commit_resolved``, ``a_commit_pool``
+     - an admission commit carries the PG and queue that resolved on its
+       lane a clock before, and a shared charge the pool that its busy PG
+       follows
    * - ``slb_pfctx_checker``
      - ``a_pg_state``, ``a_pg_owed``
      - XOFF and XON-owed follow the state rules of PFC transmit from the
@@ -1074,6 +1084,11 @@ an error, so the test fails in either simulator.
      - ``a_xoff_latency``
      - an event on a PG in XON is in the request two clocks later (*t* + 5),
        unless the PG has left XOFF by then
+   * -
+     - ``a_xoff_rise``
+     - a PG that goes from XON to XOFF on an enabled port is in the request
+       of the next clock with the PauseTime of the clock before, unless it
+       has left XOFF again
    * -
      - ``a_ready_low``, ``a_port_enabled``, ``a_port_mode``,
        ``a_idle_zero``, ``a_valid_vector``, ``a_time_unset``,
@@ -1121,175 +1136,311 @@ an error, so the test fails in either simulator.
      - ``a_adm_slot``, ``a_rel_slot``, ``a_counter_read``, ``a_adm_view``,
        ``a_xon_level``, ``a_xoff_request``, ``a_pfc_state_read`` and their
        ``_sva`` forms
-     - the properties of the formal proofs, read from the ports alone (see
-       Formal proofs), and PFC_STATE reads equal to the XOFF states of the
-       state rules
+     - response slots, counter reads, the admission view, the XON level and
+       the XOFF request read from the ports alone, and PFC_STATE reads equal
+       to the XOFF states of the state rules; the whole-top formal tasks that
+       used them were replaced by the unit harnesses of Formal proofs
 
 Formal proofs
 -------------
 
-``make formal`` (``formal/run.sh``) runs the four tasks of
-``formal/slb_props.sby`` in SymbiYosys, ``JOBS`` at a time, on ``slb_top``
-at 2 ports by 2 priorities.
-The harness ``formal/slb_formal_top.sv`` drives every input of the block
-freely within the assumptions below and instantiates
-``slb_spec_checker``, whose ``CHECKS`` parameter selects the properties of
-each task.
-The target fails unless every task ends in PASS, so a failed, undecided or
-timed-out proof fails it.
-Each task stops after 1,500 seconds of wall-clock time, which allows for a
-loaded machine.
+The invariants of the block are proved in SymbiYosys on unit harnesses at
+2 ports by 2 priorities (``NUM_PORTS=2``, ``NUM_PRIOS=2``), each harness
+holding the smallest part of the design that the invariant needs.
+``make formal`` (``formal/run.sh``) runs the tasks of
+``formal/slb_props.sby``, ``JOBS`` at a time, and fails unless every task
+ends in PASS, so a failed, undecided or timed-out proof fails it.
+Each task stops after 1,500 seconds of wall-clock time.
+Yosys reads the harnesses through ``read_slang``, so every property is an
+immediate assertion or a clocked ``assert property`` of one expression over
+the design and the harness's own registers.
+The concurrent form of each property is bound into ``slb_top`` by
+``dv/checkers/slb_binds.sv`` and runs in every test in both simulators (see
+Bound checkers).
 
-The properties are written from the interface specification and read only
-the ports of ``slb_top``, so each one is checked against what the
-specification states at the ports and registers.
-Two modules rebuild the state they need from the same ports.
-``slb_cfg_track`` follows the register writes (PORT_MODE, PORT_ENABLE,
-PAUSE_TIME, the shadow MIN_LIMIT, XOFF_THR, XON_THR and PG_CFG, and
-COMMIT) and gives the active values of each clock.
-``slb_commit_track`` rebuilds the committed state C(*c*) from the admission
-responses, which carry the bucket, and from the drain rule of the release
-lanes, and also keeps the service pool each PG follows.
-Yosys reads the checkers through ``read_slang``, which takes a clocked
-``assert property`` of one expression, so each property is an expression
-over these models and the checker's own history registers.
-The same form is given to the simulators, and next to it, under
-``ifndef FORMAL``, each checker states its property again with ``|->``,
-``|=>``, ``##N`` and ``$past``.
-``dv/checkers/slb_binds.sv`` binds ``slb_spec_checker`` into ``slb_top``
-with every property selected, so both forms run in every test in both
-simulators at 16 ports by 8 priorities.
-The check that the PFC_STATE registers read the modelled XOFF states
-(``a_pfc_state_read``) runs in simulation only, because its read data
-would bring the whole register file into the PFC task.
+Every harness holds ``rst_n`` low in its first clock only, and lets
+``ready`` rise at any clock and then stay high, as the reset synchronizer
+drives it.
+The configuration inputs (thresholds, limits, alpha, lossless flags, pool
+sizes, pool assignments, port enables, pause time, gap and watchdog
+settings) are free in every clock, so commits, pool changes and port enables
+under traffic are covered.
 
-The harness assumes what the specification requires of the inputs:
+.. list-table:: Harnesses
+   :header-rows: 1
 
-* ``rst_n`` is asserted in the first clock, and may be asserted again at
-  any later clock;
-* the APB master keeps to APB4, with a setup clock and an access phase
-  whose address, direction, data and strobes hold until ``pready``;
-* a PAUSE_TIME write sets both low bytes to 2 or more, and a QPC write
-  keeps the quanta per clock below 3.0.
+   * - task
+     - harness
+     - design under proof
+     - free inputs
+   * - ``adm``
+     - ``formal/slb_adm_harness.sv``
+     - ``slb_adm`` and the modules it instantiates
+     - admission lanes, configuration, counter-file outputs, release commit
+       and resolve buses
+   * - ``cons``
+     - ``formal/slb_cons_harness.sv``
+     - ``slb_cnt``
+     - admission and release commit buses, pool assignments, watermark
+       clears
+   * - ``rel``
+     - ``formal/slb_rel_harness.sv``
+     - ``slb_rel`` and ``slb_cnt``
+     - release lanes with ECT and discard flags, admission commit and
+       resolve buses, pool assignments, watermark clears
+   * - ``pfctx``
+     - ``formal/slb_pfctx_harness.sv``
+     - ``slb_pfctx``
+     - admission commit bus with its event bits, levels and headroom
+       counts, configuration, quantum yield, ``pfc_req_ready``
+   * - ``egr``
+     - ``formal/slb_egr_harness.sv``
+     - ``slb_egr`` and the modules it instantiates
+     - release lanes with discard flags, credit-return lanes, paused
+       vector, queue depths, configuration
 
-To keep each proof within its time, the harness also cuts the stimulus:
-the MAC Control stream is idle, no credit is returned, no release is ECT or
-a discard, register reads go only to the counter registers in the counter
-task and nowhere in the others, and the PFC task has no releases.
-The proofs therefore leave out the receive parser, the pause timers, the
-egress credits and ECN marking, a release never carries the discard flag,
-and in the PFC task no level falls.
-Register writes, admissions, releases and ``pfc_req_ready`` are free.
+Conservation is split between the ``adm``, ``cons`` and ``rel`` tasks.
+Each harness assumes of the units it leaves out exactly what another task
+proves of them, as the table below gives, so the three together hold for
+``slb_adm``, ``slb_rel`` and ``slb_cnt`` connected as in ``slb_top``.
 
-A bounded proof holds for every input sequence of its depth from reset.
-With reset in clock 0, ``ready`` is first high in clock 4, so an admission
-is first answered in clock 8.
-At depth 11 (clocks 0 to 10) the view task covers the admissions of the
-first three clocks after reset, with every lane, PG, length and register
-write the solver can choose, including an admission and a release of one
-PG in the same clock and in adjacent clocks, and the counter task at
-the same depth covers the reads that complete by clock 10.
-A PG must first be made lossless by a shadow write and a commit, and the
-first XOFF request that can arise is in clock 13, which is where the
-negative control of ``a_xoff_request`` fails, so the PFC task needs
-depth 14 to cover the first XOFF request that can arise.
-It sees no XON bit, because an XON needs the PG to fall to its XON level
-after an XOFF and the task has no releases.
-``a_xon_level`` is therefore vacuous in the proof and only shows that no
-XON bit appears, and its negative control shows that it catches an XON bit
-above the level.
-It is checked in full by the simulators, in every test.
+.. list-table:: Assumptions and where each is proved
+   :header-rows: 1
 
-.. list-table:: Formal proofs at 2 ports by 2 priorities
+   * - harness
+     - assumption
+     - reason it holds
+   * - every
+     - reset in the first clock only, ``ready`` stays high once risen
+     - the reset synchronizer of ``slb_top``
+   * - ``adm``
+     - a PG changes its service pool only after a clock in which
+       ``pg_busy`` was low for it
+     - ``slb_cnt`` loads the pool only under ``!adm_pg_busy``
+   * - ``cons``, ``rel``
+     - an admission commit in A4 carries the PG and queue that resolved on
+       its lane in A3 and 1 to 63 cells, a shared charge carries the pool of
+       its PG with the PG busy, and a PG resolving in A3 was busy in that
+       clock and the two before
+     - ``a_adm_commit`` and ``a_busy_span`` of the ``adm`` task
+   * - ``cons``
+     - a release lane's total is its four parts and its level its shared,
+       headroom and global parts, and shared cells leave the pool of their
+       PG from a PG whose shared count is not zero
+     - ``a_rel_commit`` of the ``rel`` task
+   * - ``pfctx``
+     - a PG's level is at least its headroom and global-headroom counts, and
+       rises only in the clock after an admission commit of the PG to
+       shared, headroom or global headroom
+     - ``a_pg_level`` of the ``cons`` task and ``a_level_rise`` of the
+       ``rel`` task
+   * - ``pfctx``
+     - PauseTime is 2 or more
+     - a rule of the specification for firmware (PFC transmit)
+   * - ``egr``
+     - R changes only at a clock after one with every port disabled, and
+       S of a port only after a clock with that port disabled
+     - a rule of the specification for firmware (Egress credits and
+       eligibility)
+
+Nothing else is cut: releases may underflow, name other queues and carry
+any ECT and discard flags, MAC backpressure is free, and credit returns may
+come in any amount, including returns past zero and consumptions past the
+credit.
+
+.. list-table:: Properties
    :header-rows: 1
 
    * - task, assertion
      - property
-     - mode and depth
-     - run time
-     - result
-   * - ``latency``, ``a_adm_slot``, ``a_rel_slot``
-     - an admission lane is answered exactly 4 clocks after it was taken,
-       a release lane exactly 6, and no response appears otherwise; a
-       reset in between removes the response
-     - prove, ``abc pdr``
-     - 33 s (29 s)
-     - proved
-   * - ``counters``, ``a_counter_read``
-     - a read of PG_MIN, PG_SHARED, PG_HDRM, PG_GHDRM, PG_POOL, Q_DEPTH,
-       POOL_USED, GHDRM_USED or TOTAL returns C(*c*) of its first access
-       clock as rebuilt from the cells admitted and released, so no cell is
-       lost or counted twice
-     - bmc, depth 11, ``smtbmc bitwuzla``
-     - 262 s (287 s)
-     - passed to depth 11; at depth 12 the step of clock 11 ran past 10
-       minutes in an earlier run and was cut
-   * - ``view``, ``a_adm_view``
-     - each admission is decided on its view: bad length, disabled port and
-       full buffer in that order, and it is charged to the PG minimum
-       exactly when M + n is within MinLimit, where M holds every earlier
-       clock and the earlier lanes of its own clock and no release of its
-       own clock
-     - bmc, depth 11, ``smtbmc bitwuzla``
-     - 304 s (319 s)
-     - passed to depth 11
-   * - ``pfc``, ``a_xoff_request``
-     - a lossless PG of an enabled port that goes XOFF at *c* by the state
-       rules (an event, or its level at XoffThreshold) is in the request at
-       *c* + 1 with PauseTime, which is *t* + 5 for an admission at *t*
-       against the budget of 6
-     - bmc, depth 14, ``smtbmc yices``
-     - 474 s (483 s)
-     - passed to depth 14
-   * - ``pfc``, ``a_xon_level``
-     - an XON bit at *c* + 1 comes with a level in C(*c* + 1) at or below
-       the XonThreshold of *c*
-     - bmc, depth 14, with the task above
-     - with the task above
-     - passed to depth 14, vacuous, see above
+     - SVA form in the testbench
+   * - ``adm``, ``a_adm_commit``, ``a_busy_span``
+     - an admission commit carries the PG and queue of the same lane's A3
+       request and 1 to 63 cells, a shared charge the pool that its busy PG
+       follows; a request in A3 kept its PG busy for three clocks
+     - ``slb_cnt_checker``: ``a_commit_lane``, ``a_commit_resolved``,
+       ``a_commit_pool``, ``a_adm_cells``
+   * - ``cons``, ``a_pg_counters``, ``a_queue_counters``,
+       ``a_pool_counters``, ``a_global_counters``
+     - every counter of the file equals a reference counter that the harness
+       moves by the commit buses with plain adds
+     - ``slb_cnt_checker``: ``a_pg_min_update`` to ``a_total_update``
+   * - ``cons``, ``a_total_balance``
+     - cells admitted less cells released on the commit buses equals the
+       buffer total
+     - ``slb_cnt_checker``: ``a_total_balance``
+   * - ``cons``, ``a_pg_sum``, ``a_ghdrm_sum``, ``a_pool_sum``,
+       ``a_pg_level``
+     - the buffer total is the sum of every PG's M, S, H and G, the global
+       headroom use the sum of every G, each pool's use the sum of S over the
+       PGs that follow it, and each level S + H + G
+     - ``slb_cnt_checker``: ``a_pg_sum_balance``, ``a_ghdrm_sum``,
+       ``a_pool_split``, ``a_pg_level``
+   * - ``rel``, ``a_rel_commit``
+     - a release lane's total and level are the sums of its parts, and
+       shared cells leave the pool of their PG, which holds shared cells
+     - ``slb_cnt_checker``: ``a_rel_parts``, ``a_no_wrap``, ``a_pool_split``
+   * - ``rel``, ``a_level_rise``
+     - a PG's level rises only in the clock after an admission commit to
+       it, so no release drains more than the PG holds
+     - ``slb_cnt_checker``: ``a_level_rise``
+   * - ``rel``, ``a_queue_sum``
+     - the queue depths sum to the buffer total in every clock before a
+       release reports an underflow (compared two clocks late, because the
+       response comes two clocks after the counters show the commit)
+     - ``slb_cnt_checker``: ``a_queue_total``
+   * - ``pfctx``, ``a_pg_state``
+     - the XOFF state of every PG follows the state rules of PFC transmit
+     - ``slb_pfctx_checker``: ``a_pg_state``
+   * - ``pfctx``, ``a_xon_level``
+     - an XON bit (valid, class enabled, time zero) at *c* + 1 comes with a
+       level at *c* + 1 at or below the XonThreshold of *c*
+       (``slb_xon_level_checker``)
+     - ``slb_xon_level_checker``: ``a_xon_level_sva``, and
+       ``slb_pfctx_checker``: ``a_xon_level``
+   * - ``pfctx``, ``a_xoff_request``
+     - a PG that goes from XON to XOFF at *c* + 1 on an enabled port, with
+       ``ready`` high, is in the request at *c* + 2 with the PauseTime of
+       *c* + 1, unless it is back in XON at *c* + 2
+     - ``slb_pfctx_checker``: ``a_xoff_rise``, ``a_xoff_latency``
+   * - ``egr``, ``a_borrow_sum``
+     - each port's shared use equals the sum of its queues' borrows, until a
+       credit error and from the next clock with the port disabled
+     - ``slb_egr_checker``: ``a_borrow_sum``
+   * - ``egr``, ``a_shr_credit``, ``a_queue_credit``
+     - no shared use or borrow passes S of its port, and no reserved use
+       passes R
+     - ``slb_egr_checker``: ``a_shr_bound``, ``a_borrow_bound``,
+       ``a_rsv_bound``
 
-The run times are wall-clock times, with the process time of SymbiYosys
-and its solver in parentheses, of one ``make formal JOBS=4`` run of all
-four tasks, which took 475 s on 8 processors shared with other work (a
-load of about 10), and include the minute or more in which Yosys reads
-and prepares the design.
-Each step of the bounded proofs takes longer than the one before it.
-The text of mutant m021, which charges a shared admission to the other
-pools, was tried first as the counter task's control and was not caught
-at depth 11, so it does not show in the counter registers within the
-first three clocks of traffic; it was replaced by the row above.
+The XOFF latency is counted in two parts.
+An admission presented at *t* raises its event at *t* + 3 (Admission
+pipeline of the specification), which the ``adm`` unit fixes and the
+harness does not cover.
+The ``pfctx`` harness covers the clocks from the event at *t* + 3, through
+the XOFF state at *t* + 4, to the request at *t* + 5, so the request reaches
+the MAC port 5 clocks after the admission, within the budget of 6.
+The same holds for a PG that goes to XOFF by the level compare after a
+commit that lowers XoffThreshold.
+
+Run results
+~~~~~~~~~~~
+
+The table gives the result of each task in one ``make formal JOBS=2`` run
+from a clean build folder, which took 132 s, with the wall-clock time of
+each task and its process time in parentheses, on this machine's
+8 processors shared with other work at a load of 25 to 50.
+The times include the seconds in which Yosys reads and prepares each
+harness, and grow by several times under such a load.
+
+.. list-table:: Formal tasks (``make formal``)
+   :header-rows: 1
+
+   * - task
+     - mode and depth
+     - result
+     - run time
+   * - ``adm``
+     - k-induction, depth 6
+     - proved
+     - 92 s (66 s)
+   * - ``cons``
+     - bounded, 3 clocks (0 to 2)
+     - passed to depth 3
+     - 12 s (4 s)
+   * - ``rel``
+     - bounded, 5 clocks (0 to 4)
+     - passed to depth 5
+     - 45 s (22 s)
+   * - ``pfctx``
+     - k-induction, depth 4
+     - proved
+     - 8 s (3 s)
+   * - ``egr``
+     - bounded, 5 clocks (0 to 4)
+     - passed to depth 5
+     - 26 s (12 s)
+   * - ``rel_cover``, ``c_drained``
+     - cover, depth 7
+     - reached in clock 6: PG 0 charged to all four buckets and the buffer
+       total back at zero
+     - 39 s (29 s)
+   * - ``pfctx_cover``, ``c_xoff_xon``
+     - cover, depth 12
+     - reached in clock 5: an XOFF frame for PG 0 taken, then an XON frame
+     - 2 s (1 s)
+   * - ``egr_cover``, ``c_repaid``
+     - cover, depth 6
+     - reached in clock 5: queue 1 borrows shared credit and repays it to
+       zero with no credit error
+     - 18 s (11 s)
+
+The ``cons``, ``rel`` and ``egr`` tasks run bounded after two attempts at an
+unbounded proof each.
+For conservation, k-induction on the sums of the counter file, first with
+``slb_adm``, ``slb_rel`` and ``slb_cnt`` in one harness (depth 8) and then
+with the counter file alone against reference counters (depth 2), was
+stopped after 4 to 20 minutes in an induction step, because the solver must
+match the file's update (a low-byte sum that selects the high byte, its
+increment or its decrement) against plain adds.
+The sums over the reference counters alone are proved by induction in a
+few seconds, so the counter-file equivalence is the part that does not
+converge.
+For the egress credits, k-induction at depth 4 was stopped after 7 to
+10 minutes in an induction step, on the egress unit both before and after
+the lane register stage, on the carry-save sums of the shared use.
+The bounded runs stop at the first step that the solver does not finish in
+minutes on this machine: clock 3 of ``cons``, in which a counter first
+crosses a byte, and clock 5 of ``rel`` and ``egr``.
+Their depths therefore do not reach the cases of their covers, which need
+7 clocks for ``rel`` and 6 for ``egr``, and the controls of the ``cons``
+task fail only in clock 3, one clock past its depth.
+The conservation and credit invariants are checked beyond these depths only
+by their SVA forms in simulation.
+
+The ``pfctx`` proof is unbounded, but it assumes that a level rises only
+after an admission commit, which the ``rel`` task checks to 5 clocks.
+
+Negative controls
+~~~~~~~~~~~~~~~~~
 
 ``make formal-controls`` (``formal/controls.sh``) applies each row of
-``formal/controls.tsv`` to its own copy of ``rtl/`` and runs that row's
-task on it.
-The rows are deliberate test bugs, one per property, and a row is caught
-only when its task ends in FAIL on the row's assertion.
+``formal/controls.tsv`` to its own copy of ``rtl/`` and runs that row's task
+on it as a bounded check to the row's depth, so that a failure is a trace
+from reset and not a failed induction step.
+The rows are deliberate test bugs, at least one for each task, and a row is
+caught only when its task ends in FAIL on the row's assertion.
 
 .. list-table:: Negative controls (deliberate test bugs, ``formal/controls.tsv``)
    :header-rows: 1
 
-   * - task, assertion
+   * - row, task, depth
      - planted change
      - result
-   * - ``latency``, ``a_adm_slot``
-     - ``rtl/slb_top.v``: the admission responses are connected one lane up
-     - caught, ``a_adm_slot`` fails
-   * - ``counters``, ``a_counter_read``
-     - ``rtl/slb_top.v``: lane 0 reports a shared charge as headroom and a
-       headroom charge as shared, so its cells are counted in another
-       bucket than its response says
-     - caught, ``a_counter_read`` fails in clock 10
-   * - ``view``, ``a_adm_view``
-     - ``rtl/slb_adm_cand.v``: a candidate room fits when it should not
-       (the text of mutant m013)
-     - caught, ``a_adm_view`` fails in clock 9
-   * - ``pfc``, ``a_xon_level``
-     - ``rtl/slb_pfctx.v``: PG 0 is sent with time zero while in XOFF
-     - caught, ``a_xon_level`` (and ``a_xoff_request``) fail in clock 13
-   * - ``pfc``, ``a_xoff_request``
-     - ``rtl/slb_pfctx.v``: ``pfc_req_valid`` is held low while
-       ``pfc_req_ready`` is high
-     - caught, ``a_xoff_request`` fails in clock 13
+   * - ``busy``, ``adm``, 8
+     - ``rtl/slb_adm.v``: the busy flag leaves out the PGs committing in A4
+     - caught, ``a_adm_commit`` fails in clock 5
+   * - ``pool``, ``cons``, 6
+     - ``rtl/slb_cnt.v``: a PG moves to its new pool with a shared charge in
+       flight
+     - caught, ``a_pg_counters`` fails in clock 3
+   * - ``clamp``, ``rel``, 7
+     - ``rtl/slb_rel.v``: a release drains a span that is already empty
+     - caught, ``a_rel_commit`` fails in clock 5
+   * - ``xon``, ``pfctx``, 10
+     - ``rtl/slb_pfctx.v``: an XON is offered in the clock that an admission
+       raises the level
+     - caught, ``a_xon_level`` fails in clock 5
+   * - ``xoff``, ``pfctx``, 10
+     - ``rtl/slb_pfctx.v``: the minimum gap holds back a new XOFF
+     - caught, ``a_xoff_request`` fails in clock 5
+   * - ``repay``, ``egr``, 6
+     - ``rtl/slb_egr_queue.v``: a return larger than the borrow repays the
+       shared use in full
+     - caught, ``a_borrow_sum`` fails in clock 5
+
+All six were caught in one ``make formal-controls JOBS=2`` run, which took
+254 s on the loaded machine.
 
 Reference model
 ---------------
