@@ -1440,7 +1440,7 @@ caught only when its task ends in FAIL on the row's assertion.
      - caught, ``a_borrow_sum`` fails in clock 5
 
 All six were caught in one ``make formal-controls JOBS=2`` run, which took
-254 s on the loaded machine.
+81 s on the shared machine, and 254 s in an earlier run at a load of about 50.
 
 Reference model
 ---------------
