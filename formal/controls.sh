@@ -3,7 +3,8 @@
 # Applies each row of formal/controls.tsv to its own copy of rtl/ and runs
 # the row's task of formal/slb_props.sby on it as a bounded check to the row's
 # depth, so that a failure is a trace from reset and not a failed induction
-# step. A row is caught when the task ends in FAIL on the row's assertion; a
+# step. A step lemma runs through dprove.sh as in make formal, which has no
+# depth. A row is caught when the task ends in FAIL on the row's assertion; a
 # pass, another assertion, an error or a time-out is a miss. Exit 0 only when
 # every row is caught.
 set -u
@@ -31,7 +32,7 @@ run_row() {
   ln -s "$root/dv" "$tree/dv"
   # no waveform, because writing it for the whole block takes longer than the proof
   mkdir -p "$tree/formal"
-  cp formal/*.sv formal/files.f "$tree/formal/"
+  cp formal/*.sv formal/files.f formal/dprove.sh "$tree/formal/"
   sed -e 's/^\[options\]$/[options]\nvcd off/' -e "s/^$task: mode prove$/$task: mode bmc/" \
     -e "s/^$task: depth .*/$task: depth $depth/" formal/slb_props.sby > "$tree/formal/slb_props.sby"
   local at
@@ -46,7 +47,10 @@ run_row() {
     echo "UNCHANGED 0 $file:$at" > "$out/$id.result"
     return
   fi
-  (cd "$tree" && timeout 1800 sby -f formal/slb_props.sby -d ../run "$task") > "$out/$id.log" 2>&1
+  case "$task" in
+    *_step) (cd "$tree" && timeout 1800 formal/dprove.sh ../run "$task") > "$out/$id.log" 2>&1 ;;
+    *) (cd "$tree" && timeout 1800 sby -f formal/slb_props.sby -d ../run "$task") > "$out/$id.log" 2>&1 ;;
+  esac
   local verdict
   verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/$id.log" | tail -n 1)
   echo "${verdict:-ERROR} $((SECONDS - start)) $file:$at" > "$out/$id.result"
@@ -75,6 +79,11 @@ for i in "${!ids[@]}"; do
   id=${ids[$i]}
   read -r verdict seconds where < "$out/$id.result" || verdict=ERROR
   failed=$(sed -n 's/.*failed assertion [^ ]*\.\([a-z_]*\) at .*/\1/p' "$out/$id.log" | sort -u | tr '\n' ' ')
+  # dprove names no assertion, so a step task counts only with the row's as its one assertion
+  if [ -z "$failed" ] && [ "$verdict" = FAIL ]; then
+    failed=$(sed -n 's/^asserted by the task: //p' "$out/$id.log" | tr '\n' ' ')
+    [ "$(echo "$failed" | wc -w)" -eq 1 ] || failed="several assertions"
+  fi
   if [ "$verdict" = FAIL ] && [[ " $failed" == *" ${wanted[$i]} "* ]]; then
     caught=$((caught + 1))
     printf '%-10s caught  %5s s  %s  %s\n' "$id" "$seconds" "$where" "$failed"

@@ -8,7 +8,7 @@ cd "$(dirname "$0")/.." || exit 2
 out=${1:-build/formal}
 shift
 tasks=("$@")
-[ ${#tasks[@]} -gt 0 ] || tasks=(adm cons rel pfctx egr rel_cover pfctx_cover egr_cover)
+[ ${#tasks[@]} -gt 0 ] || tasks=(adm cons_step cons cons_sum rel pfctx egr rel_cover pfctx_cover egr_cover)
 jobs=${FORMAL_JOBS:-2}
 config=formal/slb_props.sby
 
@@ -20,11 +20,14 @@ fi
 mkdir -p "$out"
 
 # sby ends a task at the timeout of the .sby file, and the outer limit only
-# catches a hang of the tool itself
+# catches a hang of the tool itself. The step lemmas go to dprove.sh.
 run_task() {
   local task=$1 start=$SECONDS
   rm -rf "${out:?}/$task"
-  timeout 1800 sby -f "$config" -d "$out/$task" "$task" > "$out/$task.log" 2>&1
+  case "$task" in
+    *_step) timeout 1800 formal/dprove.sh "$out/$task" "$task" > "$out/$task.log" 2>&1 ;;
+    *) timeout 1800 sby -f "$config" -d "$out/$task" "$task" > "$out/$task.log" 2>&1 ;;
+  esac
   local verdict
   verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/$task.log" | tail -n 1)
   echo "${verdict:-ERROR} $((SECONDS - start))" > "$out/$task.result"

@@ -215,10 +215,109 @@ module slb_cons_harness (
     else balance <= balance + adm_cells_now - rel_cells_now;
   end
 
-  // Reference counters with plain adds, moved by the same buses. The proof
-  // shows every counter of the file equal to its reference, and conservation
-  // on the references, so that no step mixes the file's carry-save update with
-  // the sums.
+  // Lanes that move each counter. Every counter below, of the file in the
+  // step lemma and of the references, takes its next value as the plain add
+  // of these lanes to its value, lane by lane in the order of the file.
+  logic [NUM_LANES-1:0] adm_pg_hit[NUM_PGS];
+  logic [NUM_LANES-1:0] rel_pg_hit[NUM_PGS];
+  logic [NUM_LANES-1:0] adm_q_hit[NUM_QUEUES];
+  logic [NUM_LANES-1:0] rel_q_hit[NUM_QUEUES];
+  logic [NUM_LANES-1:0] adm_pool_hit[NUM_POOLS];
+  logic [NUM_LANES-1:0] rel_pool_hit[NUM_POOLS];
+  logic [NUM_LANES-1:0] is_min;
+  logic [NUM_LANES-1:0] is_shared;
+  logic [NUM_LANES-1:0] is_hdrm;
+  logic [NUM_LANES-1:0] is_ghdrm;
+
+  always_comb
+    for (int k = 0; k < NUM_LANES; k++) begin
+      logic [BUCKET_W-1:0] bucket;
+      bucket = adm_cm_bucket[k*BUCKET_W+:BUCKET_W];
+      is_min[k] = bucket == BUCKET_MIN;
+      is_shared[k] = bucket == BUCKET_SHARED;
+      is_hdrm[k] = bucket == BUCKET_HDRM;
+      is_ghdrm[k] = bucket == BUCKET_GHDRM;
+      for (int pg = 0; pg < NUM_PGS; pg++) begin
+        adm_pg_hit[pg][k] = adm_cm_valid[k] && adm_cm_pg[k*PG_W+:PG_W] == PG_W'(pg);
+        rel_pg_hit[pg][k] = rel_cm_valid[k] && rel_cm_pg[k*PG_W+:PG_W] == PG_W'(pg);
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        adm_q_hit[q][k] = adm_cm_valid[k] && adm_cm_queue[k*QUEUE_W+:QUEUE_W] == QUEUE_W'(q);
+        rel_q_hit[q][k] = rel_cm_valid[k] && rel_cm_queue[k*QUEUE_W+:QUEUE_W] == QUEUE_W'(q);
+      end
+      for (int p = 0; p < NUM_POOLS; p++) begin
+        adm_pool_hit[p][k] = adm_cm_valid[k] && is_shared[k] &&
+            adm_cm_pool[k*POOL_W+:POOL_W] == POOL_W'(p);
+        rel_pool_hit[p][k] = rel_cm_valid[k] && rel_cm_pool[k*POOL_W+:POOL_W] == POOL_W'(p);
+      end
+    end
+
+  function automatic logic [CNT_W-1:0] plain(input logic [CNT_W-1:0] value,
+                                             input logic [NUM_LANES-1:0] add_hit,
+                                             input logic [NUM_LANES*CELL_W-1:0] adds,
+                                             input logic [NUM_LANES-1:0] sub_hit,
+                                             input logic [NUM_LANES*CELL_W-1:0] subs);
+    plain = value;
+    for (int k = 0; k < NUM_LANES; k++)
+      plain = plain + (add_hit[k] ? CNT_W'(adds[k*CELL_W+:CELL_W]) : '0) -
+          (sub_hit[k] ? CNT_W'(subs[k*CELL_W+:CELL_W]) : '0);
+  endfunction
+
+  // Step lemma: every counter of the file moves by the plain add of its lanes
+  // in every clock out of reset, from any value. The cons_step task proves it
+  // for every state, and the cons task assumes it with the update logic of the
+  // file cut away, so that its induction never meets the byte-split adders.
+  logic live_q;
+  logic [NUM_PGS*CNT_W-1:0] plain_min_q;
+  logic [NUM_PGS*CNT_W-1:0] plain_shared_q;
+  logic [NUM_PGS*CNT_W-1:0] plain_hdrm_q;
+  logic [NUM_PGS*CNT_W-1:0] plain_ghdrm_q;
+  logic [NUM_PGS*CNT_W-1:0] plain_level_q;
+  logic [NUM_QUEUES*CNT_W-1:0] plain_depth_q;
+  logic [NUM_POOLS*CNT_W-1:0] plain_used_q;
+  logic [CNT_W-1:0] plain_ghdrm_used_q;
+  logic [CNT_W-1:0] plain_total_q;
+
+  always_ff @(posedge clk) begin
+    live_q <= rst_n;
+    for (int pg = 0; pg < NUM_PGS; pg++) begin
+      plain_min_q[pg*CNT_W+:CNT_W] <= plain(cnt_pg_min[pg*CNT_W+:CNT_W],
+          adm_pg_hit[pg] & is_min, adm_cm_cells, rel_pg_hit[pg], rel_cm_min);
+      plain_shared_q[pg*CNT_W+:CNT_W] <= plain(cnt_pg_shared[pg*CNT_W+:CNT_W],
+          adm_pg_hit[pg] & is_shared, adm_cm_cells, rel_pg_hit[pg], rel_cm_shared);
+      plain_hdrm_q[pg*CNT_W+:CNT_W] <= plain(cnt_pg_hdrm[pg*CNT_W+:CNT_W],
+          adm_pg_hit[pg] & is_hdrm, adm_cm_cells, rel_pg_hit[pg], rel_cm_hdrm);
+      plain_ghdrm_q[pg*CNT_W+:CNT_W] <= plain(cnt_pg_ghdrm[pg*CNT_W+:CNT_W],
+          adm_pg_hit[pg] & is_ghdrm, adm_cm_cells, rel_pg_hit[pg], rel_cm_ghdrm);
+      plain_level_q[pg*CNT_W+:CNT_W] <= plain(cnt_pg_level[pg*CNT_W+:CNT_W],
+          adm_pg_hit[pg] & ~is_min, adm_cm_cells, rel_pg_hit[pg], rel_cm_level);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++)
+      plain_depth_q[q*CNT_W+:CNT_W] <= plain(cnt_q_depth[q*CNT_W+:CNT_W], adm_q_hit[q],
+          adm_cm_cells, rel_q_hit[q], rel_cm_qcells);
+    for (int p = 0; p < NUM_POOLS; p++)
+      plain_used_q[p*CNT_W+:CNT_W] <= plain(cnt_pool_used[p*CNT_W+:CNT_W], adm_pool_hit[p],
+          adm_cm_cells, rel_pool_hit[p], rel_cm_shared);
+    plain_ghdrm_used_q <= plain(cnt_ghdrm_used, adm_cm_valid & is_ghdrm, adm_cm_cells,
+        rel_cm_valid, rel_cm_ghdrm);
+    plain_total_q <= plain(cnt_total, adm_cm_valid, adm_cm_cells, rel_cm_valid, rel_cm_total);
+  end
+
+  logic step_ok;
+
+  assign step_ok = !rst_n || !live_q ||
+                   (cnt_pg_min == plain_min_q && cnt_pg_shared == plain_shared_q &&
+                    cnt_pg_hdrm == plain_hdrm_q && cnt_pg_ghdrm == plain_ghdrm_q &&
+                    cnt_pg_level == plain_level_q && cnt_q_depth == plain_depth_q &&
+                    cnt_pool_used == plain_used_q && cnt_ghdrm_used == plain_ghdrm_used_q &&
+                    cnt_total == plain_total_q);
+
+`ifdef CNT_STEP
+  a_cnt_step: assert property (@(posedge clk) step_ok);
+`else
+  a_cnt_step: assume property (@(posedge clk) step_ok);
+
+  // reference counters
   logic [CNT_W-1:0] ref_min[NUM_PGS];
   logic [CNT_W-1:0] ref_shared[NUM_PGS];
   logic [CNT_W-1:0] ref_hdrm[NUM_PGS];
@@ -246,85 +345,27 @@ module slb_cons_harness (
       ref_total <= '0;
     end else begin
       for (int pg = 0; pg < NUM_PGS; pg++) begin
-        logic [CNT_W-1:0] min;
-        logic [CNT_W-1:0] shared;
-        logic [CNT_W-1:0] hdrm;
-        logic [CNT_W-1:0] ghdrm;
-        logic [CNT_W-1:0] level;
-        min = ref_min[pg];
-        shared = ref_shared[pg];
-        hdrm = ref_hdrm[pg];
-        ghdrm = ref_ghdrm[pg];
-        level = ref_level[pg];
-        for (int k = 0; k < NUM_LANES; k++) begin
-          logic adm_hit;
-          logic rel_hit;
-          logic [BUCKET_W-1:0] bucket;
-          logic [CNT_W-1:0] n;
-          adm_hit = adm_cm_valid[k] && adm_cm_pg[k*PG_W+:PG_W] == PG_W'(pg);
-          rel_hit = rel_cm_valid[k] && rel_cm_pg[k*PG_W+:PG_W] == PG_W'(pg);
-          bucket = adm_cm_bucket[k*BUCKET_W+:BUCKET_W];
-          n = CNT_W'(adm_cm_cells[k*CELL_W+:CELL_W]);
-          min = min + (adm_hit && bucket == BUCKET_MIN ? n : '0) -
-              (rel_hit ? CNT_W'(rel_cm_min[k*CELL_W+:CELL_W]) : '0);
-          shared = shared + (adm_hit && bucket == BUCKET_SHARED ? n : '0) -
-              (rel_hit ? CNT_W'(rel_cm_shared[k*CELL_W+:CELL_W]) : '0);
-          hdrm = hdrm + (adm_hit && bucket == BUCKET_HDRM ? n : '0) -
-              (rel_hit ? CNT_W'(rel_cm_hdrm[k*CELL_W+:CELL_W]) : '0);
-          ghdrm = ghdrm + (adm_hit && bucket == BUCKET_GHDRM ? n : '0) -
-              (rel_hit ? CNT_W'(rel_cm_ghdrm[k*CELL_W+:CELL_W]) : '0);
-          level = level + (adm_hit && bucket != BUCKET_MIN ? n : '0) -
-              (rel_hit ? CNT_W'(rel_cm_level[k*CELL_W+:CELL_W]) : '0);
-        end
-        ref_min[pg] <= min;
-        ref_shared[pg] <= shared;
-        ref_hdrm[pg] <= hdrm;
-        ref_ghdrm[pg] <= ghdrm;
-        ref_level[pg] <= level;
+        ref_min[pg] <= plain(ref_min[pg], adm_pg_hit[pg] & is_min, adm_cm_cells, rel_pg_hit[pg],
+            rel_cm_min);
+        ref_shared[pg] <= plain(ref_shared[pg], adm_pg_hit[pg] & is_shared, adm_cm_cells,
+            rel_pg_hit[pg], rel_cm_shared);
+        ref_hdrm[pg] <= plain(ref_hdrm[pg], adm_pg_hit[pg] & is_hdrm, adm_cm_cells,
+            rel_pg_hit[pg], rel_cm_hdrm);
+        ref_ghdrm[pg] <= plain(ref_ghdrm[pg], adm_pg_hit[pg] & is_ghdrm, adm_cm_cells,
+            rel_pg_hit[pg], rel_cm_ghdrm);
+        ref_level[pg] <= plain(ref_level[pg], adm_pg_hit[pg] & ~is_min, adm_cm_cells,
+            rel_pg_hit[pg], rel_cm_level);
         if (ref_shared[pg] == '0 && !adm_pg_busy[pg]) ref_pool[pg] <= cfg_pool[pg*POOL_W+:POOL_W];
       end
-
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        logic [CNT_W-1:0] depth;
-        depth = ref_depth[q];
-        for (int k = 0; k < NUM_LANES; k++)
-          depth = depth +
-              (adm_cm_valid[k] && adm_cm_queue[k*QUEUE_W+:QUEUE_W] == QUEUE_W'(q) ?
-               CNT_W'(adm_cm_cells[k*CELL_W+:CELL_W]) : '0) -
-              (rel_cm_valid[k] && rel_cm_queue[k*QUEUE_W+:QUEUE_W] == QUEUE_W'(q) ?
-               CNT_W'(rel_cm_qcells[k*CELL_W+:CELL_W]) : '0);
-        ref_depth[q] <= depth;
-      end
-
-      for (int p = 0; p < NUM_POOLS; p++) begin
-        logic [CNT_W-1:0] used;
-        used = ref_used[p];
-        for (int k = 0; k < NUM_LANES; k++)
-          used = used +
-              (adm_cm_valid[k] && adm_cm_bucket[k*BUCKET_W+:BUCKET_W] == BUCKET_SHARED &&
-               adm_cm_pool[k*POOL_W+:POOL_W] == POOL_W'(p) ?
-               CNT_W'(adm_cm_cells[k*CELL_W+:CELL_W]) : '0) -
-              (rel_cm_valid[k] && rel_cm_pool[k*POOL_W+:POOL_W] == POOL_W'(p) ?
-               CNT_W'(rel_cm_shared[k*CELL_W+:CELL_W]) : '0);
-        ref_used[p] <= used;
-      end
-
-      begin
-        logic [CNT_W-1:0] ghdrm_used;
-        logic [CNT_W-1:0] total;
-        ghdrm_used = ref_ghdrm_used;
-        total = ref_total;
-        for (int k = 0; k < NUM_LANES; k++) begin
-          total = total + (adm_cm_valid[k] ? CNT_W'(adm_cm_cells[k*CELL_W+:CELL_W]) : '0) -
-              (rel_cm_valid[k] ? CNT_W'(rel_cm_total[k*CELL_W+:CELL_W]) : '0);
-          ghdrm_used = ghdrm_used +
-              (adm_cm_valid[k] && adm_cm_bucket[k*BUCKET_W+:BUCKET_W] == BUCKET_GHDRM ?
-               CNT_W'(adm_cm_cells[k*CELL_W+:CELL_W]) : '0) -
-              (rel_cm_valid[k] ? CNT_W'(rel_cm_ghdrm[k*CELL_W+:CELL_W]) : '0);
-        end
-        ref_ghdrm_used <= ghdrm_used;
-        ref_total <= total;
-      end
+      for (int q = 0; q < NUM_QUEUES; q++)
+        ref_depth[q] <= plain(ref_depth[q], adm_q_hit[q], adm_cm_cells, rel_q_hit[q],
+            rel_cm_qcells);
+      for (int p = 0; p < NUM_POOLS; p++)
+        ref_used[p] <= plain(ref_used[p], adm_pool_hit[p], adm_cm_cells, rel_pool_hit[p],
+            rel_cm_shared);
+      ref_ghdrm_used <= plain(ref_ghdrm_used, adm_cm_valid & is_ghdrm, adm_cm_cells,
+          rel_cm_valid, rel_cm_ghdrm);
+      ref_total <= plain(ref_total, adm_cm_valid, adm_cm_cells, rel_cm_valid, rel_cm_total);
     end
   end
 
@@ -384,4 +425,5 @@ module slb_cons_harness (
   a_ghdrm_sum: assert property (@(posedge clk) !rst_n || ghdrm_sum == ref_ghdrm_used);
 
   a_pg_level: assert property (@(posedge clk) !rst_n || level_ok == '1);
+`endif
 endmodule
