@@ -70,6 +70,7 @@ dv/tests/slb_egr_zero_latency_mac_test.sv
 dv/tests/slb_incast_8to1_ghdrm_test.sv
 dv/tests/slb_test_select.sv
 dv/checkers/slb_cnt_checker.sv
+dv/checkers/slb_cnt_step_checker.sv
 dv/checkers/slb_pfctx_checker.sv
 dv/checkers/slb_port_checker.sv
 dv/checkers/slb_pfcrx_checker.sv

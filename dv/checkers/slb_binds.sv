@@ -193,3 +193,37 @@ bind slb_top slb_spec_checker #(
   .pslverr(pslverr),
   .ready(ready)
 );
+
+bind slb_cnt slb_cnt_step_checker #(
+  .NUM_PORTS(NUM_PORTS),
+  .NUM_PRIOS(NUM_PRIOS)
+) u_step_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .adm_cm_valid(adm_cm_valid),
+  .adm_cm_pg(adm_cm_pg),
+  .adm_cm_pool(adm_cm_pool),
+  .adm_cm_queue(adm_cm_queue),
+  .adm_cm_bucket(adm_cm_bucket),
+  .adm_cm_cells(adm_cm_cells),
+  .rel_cm_valid(rel_cm_valid),
+  .rel_cm_pg(rel_cm_pg),
+  .rel_cm_pool(rel_cm_pool),
+  .rel_cm_queue(rel_cm_queue),
+  .rel_cm_min(rel_cm_min),
+  .rel_cm_shared(rel_cm_shared),
+  .rel_cm_hdrm(rel_cm_hdrm),
+  .rel_cm_ghdrm(rel_cm_ghdrm),
+  .rel_cm_qcells(rel_cm_qcells),
+  .rel_cm_level(rel_cm_level),
+  .rel_cm_total(rel_cm_total),
+  .pg_min(pg_min),
+  .pg_shared(pg_shared),
+  .pg_hdrm(pg_hdrm),
+  .pg_ghdrm(pg_ghdrm),
+  .pg_level(pg_level),
+  .q_depth(q_depth),
+  .pool_used(pool_used),
+  .ghdrm_used(ghdrm_used),
+  .total(total)
+);
