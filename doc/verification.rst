@@ -1151,11 +1151,19 @@ holding the smallest part of the design that the invariant needs.
 ``formal/slb_props.sby``, ``JOBS`` at a time, and fails unless every task
 ends in PASS, so a failed, undecided or timed-out proof fails it.
 Each task stops after 1,500 seconds of wall-clock time.
+A task whose name ends in ``_step`` states one clock of an arithmetic
+update against plain adds and is proved by ``formal/dprove.sh`` instead of
+SymbiYosys.
+That script builds the task's model with the same Yosys steps that
+SymbiYosys uses for its ABC engines and runs ABC's ``dprove`` on it, which
+merges the equal bits of the two sides by fraiging before its induction.
+Only ``Networks are equivalent`` counts as a pass, and a task that asserts
+nothing is an error.
 Yosys reads the harnesses through ``read_slang``, so every property is an
 immediate assertion or a clocked ``assert property`` of one expression over
 the design and the harness's own registers.
-The concurrent form of each property is bound into ``slb_top`` by
-``dv/checkers/slb_binds.sv`` and runs in every test in both simulators (see
+The concurrent form of each property is bound into ``slb_top`` (the step
+lemma into ``slb_cnt``) by ``dv/checkers/slb_binds.sv`` and runs in every test in both simulators (see
 Bound checkers).
 
 Every harness holds ``rst_n`` low in its first clock only, and lets
@@ -1178,9 +1186,10 @@ under traffic are covered.
      - ``slb_adm`` and the modules it instantiates
      - admission lanes, configuration, counter-file outputs, release commit
        and resolve buses
-   * - ``cons``
+   * - ``cons_step``, ``cons``, ``cons_sum``
      - ``formal/slb_cons_harness.sv``
-     - ``slb_cnt``
+     - ``slb_cnt`` (``cons`` and ``cons_sum`` with its counter update cut,
+       see below)
      - admission and release commit buses, pool assignments, watermark
        clears
    * - ``rel``
@@ -1199,7 +1208,8 @@ under traffic are covered.
      - release lanes with discard flags, credit-return lanes, paused
        vector, queue depths, configuration
 
-Conservation is split between the ``adm``, ``cons`` and ``rel`` tasks.
+Conservation is split between the ``adm``, ``cons_step``, ``cons``,
+``cons_sum`` and ``rel`` tasks.
 Each harness assumes of the units it leaves out exactly what another task
 proves of them, as the table below gives, so the three together hold for
 ``slb_adm``, ``slb_rel`` and ``slb_cnt`` connected as in ``slb_top``.
@@ -1223,16 +1233,23 @@ proves of them, as the table below gives, so the three together hold for
        its PG with the PG busy, and a PG resolving in A3 was busy in that
        clock and the two before
      - ``a_adm_commit`` and ``a_busy_span`` of the ``adm`` task
-   * - ``cons``
+   * - ``cons``, ``cons_sum``
      - a release lane's total is its four parts and its level its shared,
        headroom and global parts, and shared cells leave the pool of their
        PG from a PG whose shared count is not zero
      - ``a_rel_commit`` of the ``rel`` task
+   * - ``cons``, ``cons_sum``
+     - every counter of the file takes, in every clock out of reset, its
+       value plus the plain adds of its lanes (``a_cnt_step``)
+     - the ``cons_step`` task, which proves it from every state
+   * - ``cons_sum``
+     - every counter of the file equals its reference counter
+     - ``a_pg_counters`` to ``a_global_counters`` of the ``cons`` task
    * - ``pfctx``
      - a PG's level is at least its headroom and global-headroom counts, and
        rises only in the clock after an admission commit of the PG to
        shared, headroom or global headroom
-     - ``a_pg_level`` of the ``cons`` task and ``a_level_rise`` of the
+     - ``a_pg_level`` of the ``cons_sum`` task and ``a_level_rise`` of the
        ``rel`` task
    * - ``pfctx``
      - PauseTime is 2 or more
@@ -1242,6 +1259,16 @@ proves of them, as the table below gives, so the three together hold for
        S of a port only after a clock with that port disabled
      - a rule of the specification for firmware (Egress credits and
        eligibility)
+
+The ``cons`` and ``cons_sum`` tasks cut the update of the counter file.
+Their scripts make the next-value nets of every counter of ``slb_cnt``
+(``min_c1`` to ``level_c1`` of each PG, ``depth_c1``, ``used_c1``,
+``cnt_ghdrm_used_c1`` and ``cnt_total_c1``) free inputs with Yosys's
+``cutpoint``, and the harness assumes ``a_cnt_step`` in their place.
+Because ``cons_step`` proves ``a_cnt_step`` for every state of the file, the
+cut design has exactly the behaviour of the whole one, and the induction of
+``cons`` never meets the byte-split adders.
+The pool registers, the reset and the watermarks are not cut.
 
 Nothing else is cut: releases may underflow, name other queues and carry
 any ECT and discard flags, MAC backpressure is free, and credit returns may
@@ -1260,16 +1287,22 @@ credit.
        follows; a request in A3 kept its PG busy for three clocks
      - ``slb_cnt_checker``: ``a_commit_lane``, ``a_commit_resolved``,
        ``a_commit_pool``, ``a_adm_cells``
+   * - ``cons_step``, ``a_cnt_step``
+     - from any state, every counter of the file moves in one clock by the
+       plain adds of the admission and release lanes that hit it, taken lane
+       by lane in the order of the file
+     - ``slb_cnt_step_checker`` (bound into ``slb_cnt``): ``a_cnt_step``
    * - ``cons``, ``a_pg_counters``, ``a_queue_counters``,
        ``a_pool_counters``, ``a_global_counters``
      - every counter of the file equals a reference counter that the harness
-       moves by the commit buses with plain adds
+       moves by the commit buses with plain adds, and every PG follows the
+       pool of its reference
      - ``slb_cnt_checker``: ``a_pg_min_update`` to ``a_total_update``
-   * - ``cons``, ``a_total_balance``
+   * - ``cons_sum``, ``a_total_balance``
      - cells admitted less cells released on the commit buses equals the
        buffer total
      - ``slb_cnt_checker``: ``a_total_balance``
-   * - ``cons``, ``a_pg_sum``, ``a_ghdrm_sum``, ``a_pool_sum``,
+   * - ``cons_sum``, ``a_pg_sum``, ``a_ghdrm_sum``, ``a_pool_sum``,
        ``a_pg_level``
      - the buffer total is the sum of every PG's M, S, H and G, the global
        headroom use the sum of every G, each pool's use the sum of S over the
@@ -1327,9 +1360,9 @@ Run results
 ~~~~~~~~~~~
 
 The table gives the result of each task in one ``make formal JOBS=2`` run
-from a clean build folder, which took 132 s, with the wall-clock time of
-each task and its process time in parentheses, on this machine's
-8 processors shared with other work at a load of 25 to 50.
+from a clean build folder, which took 184 s, with the wall-clock time of
+each task, on this machine's 8 processors shared with other work at a load
+average of 20 to 27.
 The times include the seconds in which Yosys reads and prepares each
 harness, and grow by several times under such a load.
 
@@ -1343,63 +1376,95 @@ harness, and grow by several times under such a load.
    * - ``adm``
      - k-induction, depth 6
      - proved
-     - 92 s (66 s)
+     - 98 s
+   * - ``cons_step``
+     - ABC ``dprove``
+     - proved
+     - 56 s
    * - ``cons``
-     - bounded, 3 clocks (0 to 2)
+     - k-induction, depth 2, update cut
+     - proved
+     - 29 s
+   * - ``cons_sum``
+     - bounded, 3 clocks (0 to 2), update cut
      - passed to depth 3
-     - 12 s (4 s)
+     - 12 s
    * - ``rel``
      - bounded, 5 clocks (0 to 4)
      - passed to depth 5
-     - 45 s (22 s)
+     - 47 s
    * - ``pfctx``
      - k-induction, depth 4
      - proved
-     - 8 s (3 s)
+     - 7 s
    * - ``egr``
      - bounded, 5 clocks (0 to 4)
      - passed to depth 5
-     - 26 s (12 s)
+     - 23 s
    * - ``rel_cover``, ``c_drained``
      - cover, depth 7
      - reached in clock 6: PG 0 charged to all four buckets and the buffer
        total back at zero
-     - 39 s (29 s)
+     - 56 s
    * - ``pfctx_cover``, ``c_xoff_xon``
      - cover, depth 12
      - reached in clock 5: an XOFF frame for PG 0 taken, then an XON frame
-     - 2 s (1 s)
+     - 3 s
    * - ``egr_cover``, ``c_repaid``
      - cover, depth 6
      - reached in clock 5: queue 1 borrows shared credit and repays it to
        zero with no credit error
-     - 18 s (11 s)
+     - 23 s
 
-The ``cons``, ``rel`` and ``egr`` tasks run bounded after two attempts at an
-unbounded proof each.
-For conservation, k-induction on the sums of the counter file, first with
-``slb_adm``, ``slb_rel`` and ``slb_cnt`` in one harness (depth 8) and then
-with the counter file alone against reference counters (depth 2), was
-stopped after 4 to 20 minutes in an induction step, because the solver must
-match the file's update (a low-byte sum that selects the high byte, its
-increment or its decrement) against plain adds.
-The sums over the reference counters alone are proved by induction in a
-few seconds, so the counter-file equivalence is the part that does not
-converge.
-For the egress credits, k-induction at depth 4 was stopped after 7 to
-10 minutes in an induction step, on the egress unit both before and after
-the lane register stage, on the carry-save sums of the shared use.
-The bounded runs stop at the first step that the solver does not finish in
-minutes on this machine: clock 3 of ``cons``, in which a counter first
-crosses a byte, and clock 5 of ``rel`` and ``egr``.
-Their depths therefore do not reach the cases of their covers, which need
-7 clocks for ``rel`` and 6 for ``egr``, and the controls of the ``cons``
-task fail only in clock 3, one clock past its depth.
+Every counter of ``slb_cnt`` is proved equal, in every reachable state, to
+a reference counter moved by plain adds, under the commit-bus assumptions
+above.
+The step lemma carries the part that the solvers could not do inside an
+induction.
+With ``smtbmc`` the lemma ran for 4 to 5 minutes in yices and 2 minutes in
+bitwuzla, and ABC's ``pdr`` ran for 1 to 4 minutes, each without an answer,
+while ``dprove`` proves it in about a minute, because the low bits of the
+file's sum and of the plain adds share their structure once both are added
+lane by lane.
+
+The conservation sums (``a_total_balance``, ``a_pg_sum``, ``a_ghdrm_sum``,
+``a_pool_sum``, ``a_pg_level``) are still bounded, and their depth does not
+reach a drain.
+With the update cut, so that only plain adds remain, k-induction of the sums
+with the counters assumed equal to their references ran for 2 minutes in
+yices and 4 minutes in bitwuzla, and a bounded run of the sums stayed in
+clock 3 for 4 minutes, each without an answer.
+The sums add 16-bit counters of four PGs and four buckets against the total,
+in another order than the counters take their lanes, which the bit-level
+solvers do not prove.
+Since the counters themselves are proved (``cons``), only the arithmetic of
+the sums stays bounded, and ``slb_cnt_checker`` checks the sums in every
+simulation.
+
+The ``rel`` and ``egr`` tasks are unchanged in depth, and their depths do
+not reach the cases of their covers, which need 7 clocks for ``rel`` and 6
+for ``egr``.
+No new attempt was made on ``rel`` beyond a short bounded run with the
+counter update cut and left free, which had not finished clock 3 after
+2 minutes, so the release pipeline limits it at least as much as the file.
+For ``egr``, the harness was tried with strengthening invariants on the
+registers of ``slb_egr`` (the registered shared-use terms
+``egr_shr_kept_g2``, ``egr_wanted_row_g2`` and ``egr_wanted_carry_g2``
+summing to the borrows until a credit error, ``egr_shr_size_g2`` holding S
+of an enabled port, and every credit of a port disabled in the last clock at
+zero) and with step lemmas that state each queue's credit update and each
+port's shared-use update as plain adds, cut in the same way.
+k-induction of the invariants ran 11 minutes in yices and ABC's ``pdr``
+12 minutes, ``dprove`` on them was undecided, ``pdr`` and ``dprove`` on the
+step lemmas ran 5 to 7 minutes, and a bounded run of the cut harness stayed
+in clock 5, each without an answer, so none of these is in the harness.
 The conservation and credit invariants are checked beyond these depths only
 by their SVA forms in simulation.
 
 The ``pfctx`` proof is unbounded, but it assumes that a level rises only
-after an admission commit, which the ``rel`` task checks to 5 clocks.
+after an admission commit, which the ``rel`` task checks to 5 clocks, and
+that a level is at least its headroom counts, which ``cons_sum`` checks to
+3 clocks.
 
 Negative controls
 ~~~~~~~~~~~~~~~~~
@@ -1408,8 +1473,12 @@ Negative controls
 ``formal/controls.tsv`` to its own copy of ``rtl/`` and runs that row's task
 on it as a bounded check to the row's depth, so that a failure is a trace
 from reset and not a failed induction step.
-The rows are deliberate test bugs, at least one for each task, and a row is
-caught only when its task ends in FAIL on the row's assertion.
+A ``_step`` row runs through ``formal/dprove.sh`` as in ``make formal``,
+with no depth, and counts as caught only when the task fails and asserts
+nothing but the row's assertion, because ``dprove`` joins the assertions
+into one output.
+The rows are deliberate test bugs, at least one for each proof, and a row
+is caught only when its task ends in FAIL on the row's assertion.
 
 .. list-table:: Negative controls (deliberate test bugs, ``formal/controls.tsv``)
    :header-rows: 1
@@ -1424,6 +1493,10 @@ caught only when its task ends in FAIL on the row's assertion.
      - ``rtl/slb_cnt.v``: a PG moves to its new pool with a shared charge in
        flight
      - caught, ``a_pg_counters`` fails in clock 3
+   * - ``carry``, ``cons_step``
+     - ``rtl/slb_cnt.v``: a carry out of the low byte leaves the high byte
+       unchanged
+     - caught, ``dprove`` finds the lemma's output asserted
    * - ``clamp``, ``rel``, 7
      - ``rtl/slb_rel.v``: a release drains a span that is already empty
      - caught, ``a_rel_commit`` fails in clock 5
@@ -1439,8 +1512,11 @@ caught only when its task ends in FAIL on the row's assertion.
        shared use in full
      - caught, ``a_borrow_sum`` fails in clock 5
 
-All six were caught in one ``make formal-controls JOBS=2`` run, which took
-81 s on the shared machine, and 254 s in an earlier run at a load of about 50.
+All seven were caught in one ``make formal-controls JOBS=2`` run, which
+took 152 s on the shared machine at a load average of 26 to 28, right after
+the ``make formal`` run above.
+With the cut, ``pool`` is caught as a bounded run of the ``cons`` task in
+10 s.
 
 Reference model
 ---------------
