@@ -1012,8 +1012,9 @@ Captures and their pcaps are written to ``tests`` in the build folder.
 Bound checkers
 --------------
 
-``dv/checkers/slb_binds.sv`` binds six checker modules into ``slb_top``, so
-they run in every test and in both simulators.
+``dv/checkers/slb_binds.sv`` binds six checker modules into ``slb_top`` and
+``slb_cnt_step_checker`` into ``slb_cnt``, so they run in every test and in
+both simulators.
 They read the top-level ports and the internal buses of the
 microarchitecture (``adm_cm_*``, ``rel_cm_*``, ``cnt_*``, ``cfg_*`` and the PG
 state of PFC transmit), and keep their own accumulators and gap counters.
@@ -1064,6 +1065,11 @@ an error, so the test fails in either simulator.
      - an admission commit carries the PG and queue that resolved on its
        lane a clock before, and a shared charge the pool that its busy PG
        follows
+   * - ``slb_cnt_step_checker``
+     - ``a_cnt_step``
+     - every counter of ``slb_cnt`` takes its value of the clock before plus
+       the plain adds of the lanes that hit it, the level and the total by
+       the ``rel_cm_level`` and ``rel_cm_total`` fields of the release lanes
    * - ``slb_pfctx_checker``
      - ``a_pg_state``, ``a_pg_owed``
      - XOFF and XON-owed follow the state rules of PFC transmit from the
