@@ -1438,8 +1438,10 @@ The conservation sums (``a_total_balance``, ``a_pg_sum``, ``a_ghdrm_sum``,
 reach a drain.
 With the update cut, so that only plain adds remain, k-induction of the sums
 with the counters assumed equal to their references ran for 2 minutes in
-yices and 4 minutes in bitwuzla, and a bounded run of the sums stayed in
-clock 3 for 4 minutes, each without an answer.
+yices and 4 minutes in bitwuzla, k-induction of ``a_pg_level``,
+``a_ghdrm_sum`` or ``a_total_balance`` alone ran 2 to 3 minutes in yices,
+and a bounded run of the sums stayed in clock 3 for 4 minutes, each without
+an answer, and ``dprove`` on ``cons_sum`` ended undecided after 113 s.
 The sums add 16-bit counters of four PGs and four buckets against the total,
 in another order than the counters take their lanes, which the bit-level
 solvers do not prove.
