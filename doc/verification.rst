@@ -1469,6 +1469,9 @@ in clock 5, each without an answer, so none of these is in the harness.
 The conservation and credit invariants are checked beyond these depths only
 by their SVA forms in simulation.
 
+The ``cons`` proof is unbounded in the same way, but it assumes the release
+commits of ``a_rel_commit``, which the ``rel`` task checks to 5 clocks.
+
 The ``pfctx`` proof is unbounded, but it assumes that a level rises only
 after an admission commit, which the ``rel`` task checks to 5 clocks, and
 that a level is at least its headroom counts, which ``cons_sum`` checks to
