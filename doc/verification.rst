@@ -1426,7 +1426,8 @@ Every counter of ``slb_cnt`` is proved equal, in every reachable state, to
 a reference counter moved by plain adds, under the commit-bus assumptions
 above.
 The step lemma carries the part that the solvers could not do inside an
-induction.
+induction, and every run time below was taken at a load average of 20 to
+35 on the 8 processors.
 With ``smtbmc`` the lemma ran for 4 to 5 minutes in yices and 2 minutes in
 bitwuzla, and ABC's ``pdr`` ran for 1 to 4 minutes, each without an answer,
 while ``dprove`` proves it in about a minute, because the low bits of the
@@ -1441,7 +1442,8 @@ with the counters assumed equal to their references ran for 2 minutes in
 yices and 4 minutes in bitwuzla, k-induction of ``a_pg_level``,
 ``a_ghdrm_sum`` or ``a_total_balance`` alone ran 2 to 3 minutes in yices,
 and a bounded run of the sums stayed in clock 3 for 4 minutes, each without
-an answer, and ``dprove`` on ``cons_sum`` ended undecided after 113 s.
+an answer.
+``dprove`` on ``cons_sum`` ended undecided after 113 s.
 The sums add 16-bit counters of four PGs and four buckets against the total,
 in another order than the counters take their lanes, which the bit-level
 solvers do not prove.
@@ -1469,8 +1471,8 @@ in clock 5, each without an answer, so none of these is in the harness.
 The conservation and credit invariants are checked beyond these depths only
 by their SVA forms in simulation.
 
-The ``cons`` proof is unbounded in the same way, but it assumes the release
-commits of ``a_rel_commit``, which the ``rel`` task checks to 5 clocks.
+The ``cons`` proof is unbounded, but it assumes the release commits of
+``a_rel_commit``, which the ``rel`` task checks to 5 clocks.
 
 The ``pfctx`` proof is unbounded, but it assumes that a level rises only
 after an admission commit, which the ``rel`` task checks to 5 clocks, and
