@@ -1,5 +1,14 @@
-# gatesyn tools/synth.tcl TOP RTL_LIST SDC LIB_DIR OUT_DIR THREADS
+# gatesyn tools/synth.tcl TOP RTL_LIST SDC LIB_DIR OUT_DIR THREADS [stages] [NAME=VALUE ..]
 lassign $argv top rtl_list sdc lib_dir out_dir threads
+set parameters {}
+set stages {}
+foreach word [lrange $argv 6 end] {
+  if {$word eq "stages"} {
+    set stages [list -stages $out_dir/stages]
+  } else {
+    lappend parameters -parameter $word
+  }
+}
 file mkdir $out_dir
 
 # asap7 slow corner, rvt
@@ -32,10 +41,10 @@ foreach word [split [read $handle]] {
   }
 }
 close $handle
-read_rtl -top $top {*}$includes {*}$sources
+read_rtl -top $top {*}$parameters {*}$includes {*}$sources
 
 read_sdc $sdc
-synthesize
+synthesize {*}$stages
 
 report_results > $out_dir/results.txt
 report_checks -path_count 1000000 -format end > $out_dir/endpoints.txt
