@@ -17,6 +17,19 @@ UNIT ?= $(TOP)
 SYNTH_TOP := $(UNIT)
 SYNTH_DIR = $(BUILD)/synth$(if $(filter-out $(TOP),$(UNIT)),/$(UNIT))
 
+# layout, its netlist and the gate-level checks, at the reduced size that
+# pnr/config.mk sets
+PNR_CONFIG := pnr/config.mk
+LAYOUT_PORTS := $(shell sed -n 's/^export LAYOUT_PORTS *= *//p' $(PNR_CONFIG))
+LAYOUT_PRIOS := $(shell sed -n 's/^export LAYOUT_PRIOS *= *//p' $(PNR_CONFIG))
+NETLIST_DIR := $(BUILD)/netlist
+NETLIST := $(NETLIST_DIR)/$(TOP).v
+PNR_DIR := $(BUILD)/pnr
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/$(TOP)/base
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
+PNR_THREADS ?= 4
+GATE_DIR := $(BUILD)/gate
+
 include tools/tools.mk
 
 # compiler cache of the test build
@@ -56,7 +69,8 @@ VL_LINT := verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(
 SLANG_LINT := slang --quiet -Werror --top $(TOP) -f $(RTL_LIST)
 
 .PHONY: all lint lint-verilator lint-verilator-small lint-slang lint-slang-small test elab synth \
-  coverage coverage-report formal formal-controls mutants mutant-equiv filelist versions clean
+  coverage coverage-report formal formal-controls mutants mutant-equiv filelist versions clean \
+  netlist pnr pnr-check pnr-equiv gate-reset gate-test
 
 all: lint test elab
 
@@ -110,6 +124,47 @@ synth: filelist
 	@echo "synthesis log: $(SYNTH_DIR)/synth.log"
 	@$(SYNTH_RUN) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(SYNTH_REPORT) > $(SYNTH_DIR)/report.txt; status=$$?; cat $(SYNTH_DIR)/report.txt; exit $$status
+
+# Synthesis and layout run niced, because other jobs share the machine.
+netlist: $(NETLIST)
+
+$(NETLIST): $(RTL_LIST) $(shell grep -v '^+' $(RTL_LIST)) $(wildcard rtl/*.vh) $(SDC) $(PNR_CONFIG) tools/synth.tcl
+	@rm -rf $(NETLIST_DIR)
+	@mkdir -p $(NETLIST_DIR)
+	@echo "synthesis log: $(NETLIST_DIR)/synth.log"
+	@nice -n 10 $(NETLIST_RUN) > $(NETLIST_DIR)/synth.log 2>&1 || { tail -n 30 $(NETLIST_DIR)/synth.log; rm -f $@; exit 1; }
+
+# every stage of the layout starts again from the netlist
+pnr: filelist $(NETLIST)
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	@echo "layout log: $(PNR_DIR)/flow.log"
+	@nice -n 10 $(PNR_FLOW_RUN) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }
+	@$(MAKE) --no-print-directory pnr-check
+
+# sign-off figures of the last layout
+pnr-check:
+	@python3 pnr/check.py $(PNR_REPORTS)
+
+# the routed netlist of the last layout against the RTL
+pnr-equiv:
+	@nice -n 10 $(PNR_EQUIV_RUN)
+
+# the netlist from x: every control output known in and after reset
+gate-reset: $(NETLIST)
+	@mkdir -p $(GATE_DIR)
+	@$(GATE_RESET_RUN) > $(GATE_DIR)/reset.log 2>&1; status=$$?; tail -n 5 $(GATE_DIR)/reset.log; exit $$status
+
+# make gate-test TEST=random_regression SEED=1 runs one test of the regression
+# on the netlist, without the bound checkers, which read the RTL's inner nets
+gate-test: $(NETLIST)
+	@test -n "$(TEST)" || { echo "gate-test needs TEST=name"; exit 2; }
+	@mkdir -p $(GATE_DIR)
+	@sed 's/^module $(TOP)\([ (]\)/module $(TOP)_netlist\1/' $(NETLIST) > $(GATE_DIR)/$(TOP)_netlist.v
+	@{ grep -v -e '^-f $(RTL_LIST)$$' -e '^dv/checkers/' $(TB_LIST); echo dv/gate/slb_top_netlist_wrap.sv; \
+	  echo $(GATE_DIR)/$(TOP)_netlist.v; echo $(GATE_CELLS) | tr ' ' '\n'; } > $(GATE_DIR)/gate_tb.f
+	@TEST=$(TEST); SEED=$(or $(SEED),1); log=$(GATE_DIR)/$${TEST}_$${SEED}.log; echo "log: $$log"; \
+	  $(GATE_TEST_RUN) > $$log 2>&1; status=$$?; tail -n 5 $$log; exit $$status
 
 # port properties proved on slb_top at 2 ports by 2 priorities, the harness's size
 formal: filelist

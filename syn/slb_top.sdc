@@ -12,14 +12,18 @@ set in_min 40
 set out_max [expr {0.20 * $clk_period}]
 set out_min -20
 
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_n]]
+set inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 
-set_input_delay -max $in_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
+set_input_delay -max $in_max -clock clk $inputs
+set_input_delay -min $in_min -clock clk $inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
 # rst_n asserts asynchronously and is released through the two-flop
 # synchronizer, so no path from the port is timed
 set_false_path -from [get_ports rst_n]
+
+# The synchronized reset reaches the reset pins of every register through one
+# unbuffered net until placement builds its tree, so until then only the data
+# pins are timed. The layout lifts this exception before the clock tree is built.
+set_false_path -to [all_registers -async_pins]
