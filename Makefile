@@ -148,6 +148,7 @@ pnr-check:
 
 # the routed netlist of the last layout against the RTL
 pnr-equiv:
+	@test $(PNR_RESULTS)/6_final.v -nt $(NETLIST) || { echo "no layout of the current netlist: run make pnr"; exit 1; }
 	@nice -n 10 $(PNR_EQUIV_RUN)
 
 # the netlist from x: every control output known in and after reset
