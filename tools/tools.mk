@@ -44,4 +44,5 @@ GATE_SIM = poppy sim -nospecify --timescale 1ns/1ps --threads $(SIM2_THREADS) --
 GATE_RESET_RUN = $(GATE_SIM) +incdir+rtl --top slb_gate_reset_tb dv/gate/slb_gate_reset_tb.sv $(NETLIST) $(GATE_CELLS)
 GATE_TEST_RUN = $(GATE_SIM) -f $(GATE_DIR)/gate_tb.f --top $(TB_TOP) \
   +define+SLB_NETLIST_PORTS=$(LAYOUT_PORTS) +define+SLB_NETLIST_PRIOS=$(LAYOUT_PRIOS) \
+  +define+SLB_NUM_PORTS=$(LAYOUT_PORTS) +define+SLB_NUM_PRIOS=$(LAYOUT_PRIOS) \
   --seed $$SEED +TEST=$$TEST +SEED=$$SEED
