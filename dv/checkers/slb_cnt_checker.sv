@@ -402,19 +402,21 @@ module slb_cnt_checker (
                 $past(queue_sum, 2), $past(cnt_total, 2));
 
   // a level rises only by an admission commit of the clock before
+  // The commit flags sit outside the generate loop, because Verilator samples
+  // the antecedent of |=> from the first instance when the net is declared
+  // inside a generate scope.
+  logic [NUM_PGS-1:0] level_commit;
+
+  always_comb begin
+    level_commit = '0;
+    for (int k = 0; k < NUM_LANES; k++)
+      if (adm_cm_valid[k] && adm_cm_bucket[k*BUCKET_W+:BUCKET_W] != BUCKET_MIN)
+        level_commit[lane_index(adm_cm_pg, k)] = 1'b1;
+  end
+
   for (genvar pg = 0; pg < NUM_PGS; pg++) begin : g_level
-    logic commit;
-
-    always_comb begin
-      commit = 1'b0;
-      for (int k = 0; k < NUM_LANES; k++)
-        if (adm_cm_valid[k] && lane_index(adm_cm_pg, k) == pg &&
-            adm_cm_bucket[k*BUCKET_W+:BUCKET_W] != BUCKET_MIN)
-          commit = 1'b1;
-    end
-
     a_level_rise: assert property (@(posedge clk) disable iff (!rst_n || !rst_sync_n)
-      !commit |=> cnt_pg_level[pg*CNT_W+:CNT_W] <= $past(cnt_pg_level[pg*CNT_W+:CNT_W]))
+      !level_commit[pg] |=> cnt_pg_level[pg*CNT_W+:CNT_W] <= $past(cnt_pg_level[pg*CNT_W+:CNT_W]))
       else $error("pg %0d level rose without an admission commit", pg);
   end
 
