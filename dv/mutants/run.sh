@@ -170,7 +170,12 @@ fi
 for id in "${ids[@]}"; do field "$id" 7; done | grep -v '^-\?$' | sort -u \
   | xargs -r -P "$jobs" -n 1 bash -c 'ref_test "$0"'
 
-waived_rows=$(awk -F'\t' '$1 !~ /^#/ && $8 ~ /^waived: *[^ ]/' "$table" | wc -l)
+# a waived row with an equivalence harness is proved by make mutant-equiv and
+# does not count against the limit of two waivers
+waived_rows=0
+for id in $(awk -F'\t' '$1 !~ /^#/ && $8 ~ /^waived: *[^ ]/ { print $1 }' "$table"); do
+  [ -f "formal/equiv/$id.eqy" ] || waived_rows=$((waived_rows + 1))
+done
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 bash -c 'run_one "$0"'
 
 killed=0; survived=0; waived=0; other=0
@@ -196,7 +201,7 @@ done
 echo "mutants: $killed killed, $survived survived, $waived waived, $other not decided" \
   "(line gone, build error, build or test time-out, failing test or no test)"
 if [ "$waived_rows" -gt 2 ]; then
-  echo "mutants: $waived_rows rows are waived, at most 2 may be"
+  echo "mutants: $waived_rows rows are waived without a proof, at most 2 may be"
   exit 1
 fi
 [ $survived -eq 0 ] && [ $other -eq 0 ]
