@@ -6,6 +6,9 @@ TB_TOP := slb_tb
 TB_LIST := dv/slb_tb.f
 BUILD := build
 JOBS ?= 2
+# The Verilator build compiles on every processor whatever JOBS is, because
+# it runs before any Verilator run and decides the time of a single test.
+BUILD_JOBS ?= $(shell nproc)
 SMALL_PORTS := 2
 SMALL_PRIOS := 2
 
@@ -46,7 +49,7 @@ VL_COMMON := --binary --timing --assert --x-initial unique -Wno-fatal --output-g
 VL_OPT ?= -O1
 VL_OPT_SLOW := -O0
 vl_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_SLOW=$(VL_OPT_SLOW) -MAKEFLAGS OPT_GLOBAL=$(1)
-VL_FLAGS := $(VL_COMMON) -j $(JOBS) $(call vl_opt,$(VL_OPT))
+VL_FLAGS := $(VL_COMMON) -j $(BUILD_JOBS) $(call vl_opt,$(VL_OPT))
 
 # The test runner sets SIZE_DEFINES and SIZE_SUFFIX for each size it builds,
 # both empty at full size.
