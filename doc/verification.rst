@@ -571,6 +571,8 @@ Regression runs
 ``make test`` builds the testbench for Verilator once for each size in the
 test list and runs every line of the list in both simulators, ``JOBS`` runs
 of each at a time.
+The Verilator build compiles ``BUILD_JOBS`` files at a time, every
+processor unless given.
 The second simulator compiles each test itself, so its runs start at once
 while the Verilator model builds, one thread a run and at a lower priority.
 The Verilator runs follow the build of their size in list order.
@@ -688,11 +690,55 @@ load of 12 to 33, the second simulator's whole runs took these processor
 times (compile included): ``pfc_rx_storm_50g`` seed 9 136 s,
 ``incast_8to1_lossless`` seed 3 54 s, ``ecn_ramp`` seed 1 47 s and
 ``pfc_qpc_speeds`` seed 1 30 s.
-The same changes have not been timed in Verilator, whose build did not
-finish on that machine.
-The last figure for Verilator is that of ``.ci/run`` in the README, 653 s
-of wall-clock time on an idle machine for the Verilator run of
-``pfc_rx_storm_50g``, which is about 500 clocks a second.
+The Verilator model of the full size was built again after the egress
+rewrite, with the options of ``make test`` at ``-j 8`` and no compiler
+cache, starting at a load of 17 that rose to 65, beside a second build of
+the same size for its first 22 minutes.
+
+.. list-table:: Verilator build of the full size, options of ``make test``
+   :header-rows: 1
+
+   * - step
+     - wall-clock time
+   * - elaboration
+     - 8 s
+   * - conversion to C++ (445 files, 161 MB)
+     - 293 s
+   * - C++ compile
+     - 1,655 s
+   * - whole build
+     - 1,973 s
+
+Its processor time was 2,514 s (user and system), of which Verilator's own
+conversion took 265 s, mostly on one thread.
+The conversion therefore sets a floor of about five minutes under every
+build of the full size, however many compiles run at once.
+At two compiles at a time the compile alone needs at least half of its
+2,250 s of processor time, so ``BUILD_JOBS`` in the Makefile gives the
+build every processor (``nproc``), whatever ``JOBS`` is.
+Before it did, ``make test TEST=name SEED=n`` compiled the model two files
+at a time, as ``JOBS`` is 2 unless given.
+
+The same build ran ``pfc_rx_storm_50g`` seed 9 to clock 2,000 and to
+clock 20,000 (``+MAX_CLOCKS``), side by side at a load of about 42.
+The difference, 18,000 clocks, took 47.1 s of processor time (382 clocks a
+second) and 55.8 s of wall-clock time (323 clocks a second).
+The last figure from an idle machine is that of ``.ci/run`` in the README,
+653 s for the whole Verilator run of ``pfc_rx_storm_50g``, about 500 clocks
+a second, on the RTL before the egress rewrite.
+
+The build with ``--threads 4`` that ran beside it took 338 s to convert,
+and the kernel's out-of-memory killer stopped it 22 minutes in, with the
+machine's 24 GiB full.
+Each conversion of the full size holds 2 GB and each compile of a large
+file up to 460 MB, so two full-size builds at ``-j 8`` do not fit beside
+the rest of a shared machine's work.
+The threaded model of the full size therefore has no figure yet.
+The other levers named for the run, the C++ optimisation levels
+(``OPT_FAST``, ``OPT_GLOBAL``), Verilator's ``-O3`` and
+``--x-assign fast``, and ``--output-groups``, were not built or timed, so
+the Makefile keeps its options for them.
+
 The egress model (``slb_egress_model``) also repeats per-clock work over all
 128 queues: it allocates four arrays of 128 entries in every clock, copies
 every queue's pending returns and storm flags, and steps every queue's
