@@ -739,6 +739,13 @@ The other levers named for the run, the C++ optimisation levels
 ``--x-assign fast``, and ``--output-groups``, were not built or timed, so
 the Makefile keeps its options for them.
 
+The test runner lowers the priority of a reduced-size build even when no
+full-size build runs beside it.
+In ``make test TEST=random_regression SEED=1 PORTS=2 PRIOS=2`` at a load of
+about 43, the build of the 2 x 2 model took 845 s, of which about the first ten
+minutes were spent at the lower priority, before it was raised by hand to
+the normal one, and the whole command took 857 s.
+
 The egress model (``slb_egress_model``) also repeats per-clock work over all
 128 queues: it allocates four arrays of 128 entries in every clock, copies
 every queue's pending returns and storm flags, and steps every queue's
