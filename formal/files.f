@@ -3,6 +3,7 @@ rtl/slb_adm.v
 rtl/slb_adm_fwd.v
 rtl/slb_adm_room.v
 rtl/slb_adm_cand.v
+rtl/slb_adm_take.v
 rtl/slb_adm_read.v
 rtl/slb_adm_resolve.v
 rtl/slb_adm_sign.v
