@@ -594,7 +594,7 @@ The full-size Verilator model is built in ``build/verilator`` and each
 reduced size in its own folder (``build/verilator-2x2``), so a run at one
 size keeps the model of the other.
 Logs and results of a reduced-size run carry the size in their name
-(``build/tests/random_regression_1_2x2.poppy.log``).
+(``build/tests/random_regression_1_2x2.verilator.log``).
 The Verilator model is compiled at -O1, with run-once code at -O0, one
 object per generated file and through ccache when it is installed.
 A change of one RTL line then recompiles only the few files it reaches.
