@@ -1225,3 +1225,891 @@ Where requests meet
    * - APB accesses
      - one register
      - one transfer at a time, in order
+
+Egress scheduler
+----------------
+
+The egress scheduler (``slb_sch_top``) is a block of its own, with its own
+file list (``rtl/slb_sch_top.f``) and register header
+(``sw/slb_sch_regs.h``).
+For one pipe of ``NUM_PORTS`` ports and ``NUM_PRIOS`` traffic classes it
+decides which egress queue sends its head packet next, with the queue
+numbering of the engine (``queue = port * NUM_PRIOS + tc``).
+The queue manager of the packet buffer tells it of every packet appended to
+a queue, takes its grants, dequeues the head packet of each granted queue and
+reports the packet's length back.
+In the switch the eligibility and flush vectors come from the engine's
+``egr_eligible`` and ``egr_flush`` outputs, and the block can be used without
+the engine.
+
+Inside a port, strict-priority classes are served first, highest traffic
+class first, and then the weighted classes by deficit weighted round robin
+(DWRR).
+Every queue and every port has a token-bucket shaper.
+Across the ports, three grant lanes are shared round robin.
+The scheduler knows packets only by count, so a grant names a queue and the
+queue manager sends that queue's head packet.
+
+The parameters, widths and register offsets below are those of
+``rtl/slb_sch_defs.vh``.
+The block takes ``NUM_PORTS`` from 2 to 16 and ``NUM_PRIOS`` from 2 to 8.
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+The scheduler has one clock, ``clk``, and one active-low asynchronous reset,
+``rst_n``, with the clock conventions and the ``ready`` timing of the engine:
+``ready`` is low while ``rst_n`` is asserted and for the two clocks after the
+clock in which its release is sampled, and high from the third.
+
+While ``ready`` is low, enqueue and report lanes are not taken, no grant is
+issued and ``pready`` is held low, so an APB transfer waits, as in the
+engine.
+Reset clears every count, candidate, pointer, deficit, statistic, interrupt
+cause and register, sets every bucket to its full reset burst, and clears
+the sampled eligibility and flush bits, which are therefore zero in the first
+clock with ``ready`` high.
+Packets that the queue manager still holds after a reset are unknown to the
+scheduler and are never granted, and reports for grants issued before the
+reset are unexpected reports (see Reports).
+The queue manager must therefore be reset with the scheduler.
+
+Top-level ports
+~~~~~~~~~~~~~~~
+
+Lane and vector fields are packed as in the engine.
+The three lanes of each kind are independent, and several lanes of one clock
+may name the same queue.
+
+.. list-table:: Scheduler ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``enq_valid``
+     - in
+     - 3
+     - one packet appended to the queue on the lane
+   * - ``enq_queue``
+     - in
+     - 3 x QUEUE_W
+     - queue of the packet
+   * - ``egr_eligible``
+     - in
+     - NUM_QUEUES
+     - the queue may be granted normally
+   * - ``egr_flush``
+     - in
+     - NUM_QUEUES
+     - the queue's packets must be discarded
+   * - ``gnt_valid``
+     - out
+     - 3
+     - grant on the lane, registered
+   * - ``gnt_queue``
+     - out
+     - 3 x QUEUE_W
+     - queue whose head packet is to be dequeued
+   * - ``gnt_discard``
+     - out
+     - 3
+     - the packet is to be discarded, not sent
+   * - ``rpt_valid``
+     - in
+     - 3
+     - report on the lane, for one grant
+   * - ``rpt_queue``
+     - in
+     - 3 x QUEUE_W
+     - queue of the granted packet
+   * - ``rpt_bytes``
+     - in
+     - 3 x 14
+     - length of the packet in bytes, 1 to 16,383
+   * - ``rpt_discard``
+     - in
+     - 3
+     - the grant was a discard grant
+   * - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``,
+       ``pprot``, ``pready``, ``prdata``, ``pslverr``
+     - 
+     - 
+     - APB4 slave with the widths of the engine; ``pprot`` is ignored
+   * - ``ready``
+     - out
+     - 1
+     - high when lanes and APB transfers are taken
+   * - ``irq``
+     - out
+     - 1
+     - an enabled interrupt cause is latched
+
+Grant lanes are filled from lane 0 upward, and a lane with ``gnt_valid`` low
+drives zero on ``gnt_queue`` and ``gnt_discard``.
+A lane whose queue index is not below ``NUM_QUEUES`` is ignored, with no
+error, on the enqueue and report lanes alike.
+
+Queue state
+~~~~~~~~~~~
+
+Each queue *q* holds a count N\ :sub:`q` of packets that are neither in a
+candidate nor granted (16 bits), an outstanding count O\ :sub:`q` of grants
+not yet answered by a report (7 bits), a deficit D\ :sub:`q` in bytes
+(24 bits, two's complement) and a queue bucket T\ :sub:`q`.
+Each port *p* holds a port bucket P\ :sub:`p`, one *candidate* (valid bit
+v\ :sub:`p`, traffic class t\ :sub:`p` and one or two packets
+n\ :sub:`p`), a flush pointer F\ :sub:`p` and a DWRR pointer W\ :sub:`p`.
+The block holds one grant pointer A over the ports.
+All are zero after reset, except the buckets.
+
+The bits e\ :sub:`q`\ (c) and f\ :sub:`q`\ (c) used at clock *c* are
+``egr_eligible`` and ``egr_flush`` of *q* presented at *c* - 1.
+Every rule below reads the state at *c* and gives the state at *c* + 1, so
+nothing of clock *c* (an enqueue, an issue, a round) is seen by another rule
+of the same clock unless the rule says so.
+Everything that the rules read from a register (Q_CFG, quantum, estimate,
+rate, burst, overhead) is its value at *c*.
+
+A queue *q* of port *p* is *ready* at *c* when N\ :sub:`q` > 0,
+O\ :sub:`q` < OUT_LIMIT (64), e\ :sub:`q`\ (c) = 1, f\ :sub:`q`\ (c) = 0,
+its queue shaper conforms and the shaper of *p* conforms.
+It is *flushable* at *c* when f\ :sub:`q`\ (c) = 1, N\ :sub:`q` > 0 and
+O\ :sub:`q` < OUT_LIMIT.
+A DWRR queue (Q_CFG bit 0 set) is *in credit* when D\ :sub:`q` > 0, and
+every other queue is a strict-priority queue.
+
+Enqueues
+~~~~~~~~
+
+An enqueue lane presented at *c* with ``ready`` high adds one to the count
+of its queue at *c* + 1.
+Lanes on one queue add up.
+When the count at *c* + 1 would pass 65,535, it is 65,535 instead, the
+packets beyond it are lost, and the clock is an enqueue-overflow event.
+
+Picking a candidate
+~~~~~~~~~~~~~~~~~~~
+
+A port is *free* at *c* when it has no candidate, or when its candidate is
+issued in full or cancelled at *c* (see Issue).
+A free port picks at *c* in this order:
+
+1. When some queue of the port is flushable, the first flushable class at or
+   after F\ :sub:`p`, in the order F\ :sub:`p`, F\ :sub:`p` + 1, and so on,
+   wrapping at ``NUM_PRIOS``.
+   F\ :sub:`p` becomes that class plus one, wrapping.
+2. Otherwise, when some strict-priority queue is ready, the ready
+   strict-priority queue of the highest class.
+3. Otherwise, when some DWRR queue is ready and in credit, the first such
+   class at or after W\ :sub:`p`, wrapping.
+4. Otherwise, when some DWRR queue is ready, the port runs a *round*: every
+   ready DWRR queue of the port adds its quantum to its deficit.
+   The port then picks the first ready DWRR class at or after
+   W\ :sub:`p` whose D\ :sub:`q` + quantum is above zero, or nothing when
+   there is none.
+5. Otherwise nothing.
+
+After a DWRR pick of class *i* (steps 3 and 4), W\ :sub:`p` becomes *i*, so
+the pointer stays on a queue while it is ready and in credit.
+The picked queue *q* forms the port's candidate at *c* + 1 with two packets
+when N\ :sub:`q` >= 2 and one otherwise, and those packets leave
+N\ :sub:`q` at *c* + 1.
+A free port that picks nothing has no candidate at *c* + 1.
+A port that is not free does not pick and runs no round.
+The picks read only the state at *c*, so a pick does not see the charges of
+the candidate issued in the same clock, nor the packets that a cancel
+returns.
+
+Issue and grant lanes
+~~~~~~~~~~~~~~~~~~~~~
+
+At each clock *c*, every candidate of queue *q* is checked against the bits
+of *c*.
+It is *issuable as discards* when f\ :sub:`q`\ (c) = 1, *issuable as normal
+grants* when f\ :sub:`q`\ (c) = 0 and e\ :sub:`q`\ (c) = 1, and is
+*cancelled* otherwise.
+A cancelled candidate's packets return to N\ :sub:`q` at *c* + 1.
+How the candidate was picked does not matter, so a candidate picked for a
+flush whose flush bit has fallen is issued as normal grants when its queue is
+eligible.
+
+The grant pointer walks the ports in the order A, A + 1, and so on,
+wrapping at ``NUM_PORTS``, with three lanes.
+Each issuable candidate that it meets while lanes remain takes as many lanes
+as it has packets, or the lanes that remain, from the lowest free lane up.
+A candidate that gets all its packets is *issued in full*.
+A two-packet candidate that gets one lane issues one packet and keeps the
+other as a one-packet candidate, and its port is not free.
+When no port got a lane, A stays.
+Otherwise, with *p* the last port in the walk that got a lane, A becomes *p*
+when *p* kept a packet and *p* + 1, wrapping, when it did not.
+
+Each packet issued at *c* is a grant on its lane at *c* + 1, with
+``gnt_discard`` set for a discard.
+Every grant, normal or discard, adds one to O\ :sub:`q` at *c* + 1.
+A normal grant charges its queue's length estimate to the queue's deficit
+and to both buckets (see Deficits and Shapers), and a discard grant charges
+nothing.
+
+Reports
+~~~~~~~
+
+Every grant must be answered by exactly one report for its queue, with
+``rpt_discard`` equal to the grant's ``gnt_discard`` and ``rpt_bytes`` the
+length of the packet, at least one clock after the grant and in any order
+between grants.
+A report lane presented at *c* with ``ready`` high is *applied* at *c* + 1.
+
+At the clock *a* at which reports are applied, the lanes on each queue are
+taken in lane order, and a lane is *accepted* when the number of lanes below
+it that were accepted on the same queue is below O\ :sub:`q`\ (a).
+An accepted report takes one from O\ :sub:`q` at *a* + 1.
+A report that is not accepted is an unexpected-report event and has no
+other effect.
+A report with ``rpt_bytes`` of zero is a zero-byte event, whether accepted or
+not, and counts as zero bytes.
+An accepted report with ``rpt_discard`` low has the correction
+
+   x = bytes + overhead - estimate
+
+in bytes, with the overhead of OVERHEAD and the estimate of its queue, both
+at *a*, and it adds its bytes to the queue's reported-bytes statistic.
+An accepted report with ``rpt_discard`` high has no correction.
+
+Deficits
+~~~~~~~~
+
+From *c* to *c* + 1, the deficit of a strict-priority queue becomes zero.
+For a DWRR queue that is *idle* at *c*, with N\ :sub:`q`, O\ :sub:`q` and its
+packets in its port's candidate all zero, a positive deficit becomes zero and
+a negative one stays, so an idle queue hoards no credit.
+Every other DWRR queue takes
+
+   D(c + 1) = D(c) + r x quantum - m x estimate - X
+
+saturated to the range of 24-bit two's complement, where r is one when the
+queue adds its quantum in a round at *c*, m is the number of its normal
+grants issued at *c* (0 to 2) and X is the sum of the corrections of its
+reports accepted at *c*.
+The sum is exact before it saturates, so the order of the terms does not
+matter.
+Shares are therefore shares of reported bytes plus overhead, and they are
+exact in the long run whatever the estimate.
+
+Shapers
+~~~~~~~
+
+Each queue and each port has a token bucket with an enable bit, a rate in
+bytes per clock with 16 fraction bits (RATE, 8 integer and 16 fraction bits,
+so ``0x682AAB`` is 104.17 bytes a clock, 400 Gb/s at 480 MHz) and a burst
+size in bytes (BURST).
+A bucket is a signed number of bytes with 16 fraction bits, 38 bits in all.
+From *c* to *c* + 1 a disabled bucket becomes full (BURST x 2\ :sup:`16`).
+An enabled bucket takes
+
+   T(c + 1) = max(-2\ :sup:`37`, min(BURST x 2\ :sup:`16`,
+   T(c) + RATE - 2\ :sup:`16` x (m x estimate + X)))
+
+where, for a queue bucket, m and X are those of the deficit above, and for a
+port bucket, m is the number of normal grants issued at *c* on the port
+(all of one queue, so the estimate is that queue's) and X is the sum of the
+corrections of the reports accepted at *c* on every queue of the port.
+A shaper *conforms* at *c* when it is disabled or its bucket is above zero.
+A bucket keeps filling up to its burst while its queue is paused or idle.
+A bucket is full after reset and stays full while disabled, so a shaper that
+is enabled starts full.
+The rates are of reported bytes plus overhead.
+
+Because the charge is made at issue, a pick can see a bucket or a deficit
+before the charge of the candidate issued in the same clock.
+A queue or a port can therefore be granted at most four packets beyond a
+bucket at zero, the candidate issued in the clock in which the bucket falls
+to zero or below and the candidate picked in that clock, each of two
+packets, and each report then corrects its packet's charge from the estimate
+to its length.
+
+Registers
+~~~~~~~~~
+
+The APB4 slave has the timing, strobes and error rules of the engine: one
+wait state, writes taking effect at the end of the clock in which ``pready``
+is high, reads returning the value of the first access clock, and
+``pslverr`` for an address not in the map or a write to a read-only
+register.
+A write therefore takes effect in the clock after its access ends: a write
+completing at *w* is used by the rules from *w* + 1.
+Addresses of queues and ports beyond the configured size are not mapped.
+
+.. list-table:: Scheduler global registers
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x534C5301
+     - block identifier
+   * - 0x0004
+     - PARAMS
+     - RO
+     - 
+     - [7:0] NUM_PORTS, [15:8] NUM_PRIOS, [23:16] OUT_LIMIT
+   * - 0x0010
+     - OVERHEAD
+     - RW
+     - 20
+     - [7:0] bytes added to every reported packet (preamble and gap)
+   * - 0x0040
+     - INT_STATUS
+     - W1C
+     - 0
+     - [0] enqueue overflow, [1] unexpected report, [2] zero-byte report
+   * - 0x0044
+     - INT_ENABLE
+     - RW
+     - 0
+     - same bits, ``irq`` is high while any enabled cause is latched
+   * - 0x004C
+     - STAT_CLEAR
+     - WO
+     - 0
+     - [0] clears every statistic
+
+.. list-table:: Per-port registers, at 0x0100 + 0x10 x p
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0
+     - PORT_SHAPER
+     - RW
+     - 0
+     - [0] port shaper enable
+   * - 0x4
+     - PORT_RATE
+     - RW
+     - 0x682AAB
+     - [23:0] rate, bytes per clock, 16 fraction bits
+   * - 0x8
+     - PORT_BURST
+     - RW
+     - 16384
+     - [19:0] burst in bytes
+   * - 0xC
+     - PORT_BUCKET
+     - RO
+     - 
+     - P\ :sub:`p` in whole bytes (bits 37:16), sign-extended
+
+.. list-table:: Per-queue registers, at 0x1000 + 0x20 x q
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00
+     - Q_CFG
+     - RW
+     - 0x1
+     - [0] DWRR (0 is strict priority), [1] queue shaper enable
+   * - 0x04
+     - Q_QUANTUM
+     - RW
+     - 2048
+     - [15:0] quantum in bytes, at least 256
+   * - 0x08
+     - Q_ESTIMATE
+     - RW
+     - 1024
+     - [13:0] length estimate in bytes, at least 1
+   * - 0x0C
+     - Q_RATE
+     - RW
+     - 0x682AAB
+     - [23:0] rate, bytes per clock, 16 fraction bits
+   * - 0x10
+     - Q_BURST
+     - RW
+     - 16384
+     - [19:0] burst in bytes
+   * - 0x14
+     - Q_STATE
+     - RO
+     - 
+     - [15:0] N\ :sub:`q`, [22:16] O\ :sub:`q`, [25:24] packets of *q* in
+       its port's candidate
+   * - 0x18
+     - Q_DEFICIT
+     - RO
+     - 
+     - D\ :sub:`q`, sign-extended
+   * - 0x1C
+     - Q_BUCKET
+     - RO
+     - 
+     - T\ :sub:`q` in whole bytes (bits 37:16), sign-extended
+
+A write to Q_QUANTUM whose resulting field is below 256 sets 256, and a write
+to Q_ESTIMATE whose resulting field is zero sets 1, so zero is never a
+quantum or an estimate.
+A status register read returns the state of the first access clock.
+
+A change under traffic acts on the next use of the register and never on a
+pending candidate, which only the flush and eligibility bits at issue can
+cancel.
+A quantum acts at the next round, and a rate and a burst at the next bucket
+update, so a burst written below the bucket cuts it at *w* + 1.
+A queue switched to strict priority has a zero deficit from *w* + 2, and a
+queue switched to DWRR starts from zero.
+A shaper disabled at *w* is full from *w* + 2, and enabled it starts full.
+The estimate and the overhead are read at issue and at the report, so a
+report of a grant issued before a change corrects with the new value and
+leaves the difference in the deficit and buckets.
+Firmware should change them only while the queue has no outstanding grant.
+
+Interrupts
+~~~~~~~~~~
+
+Each cause of INT_STATUS is latched at the end of the clock of its event, so
+it reads as set from the next clock, and ``irq`` is high in every clock in
+which a latched cause is enabled in INT_ENABLE.
+A write of one at clock *w* clears a cause unless an event at *w* raises it
+again.
+The enqueue-overflow event is at the clock of the enqueue, and the report
+events are at the clock at which the report is applied.
+
+Statistics
+~~~~~~~~~~
+
+Each queue has three 32-bit statistics, which wrap from 0xFFFFFFFF to zero:
+normal grants, discard grants and reported bytes.
+A grant counts at the clock at which it is issued, one clock before it is on
+the grant lanes, and a report at the clock at which it is applied.
+An event at *e* counts from *e* + 1, so a read whose first access clock is
+*c* returns the events of clocks up to *c* - 1.
+A statistic is read and write: a write at *w* loads the bytes that
+``pstrb`` selects, keeps the others as they were at *w*, and adds the events
+of *w* on top.
+A write of one to STAT_CLEAR at *w* clears every statistic in the same way,
+so the events of *w* count.
+
+.. list-table:: Scheduler statistics, read and write
+   :header-rows: 1
+
+   * - address
+     - name
+     - counts
+   * - 0x4000 + 4 x q
+     - GRANT_NORMAL
+     - normal grants of queue *q*
+   * - 0x4200 + 4 x q
+     - GRANT_DISCARD
+     - discard grants of queue *q*
+   * - 0x4400 + 4 x q
+     - REPORT_BYTES
+     - bytes of the accepted normal reports of queue *q*
+
+Contract with the engine and the queue manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The *eligibility lag* is two clocks.
+``egr_eligible`` and ``egr_flush`` are registered at the block's boundary,
+because the engine forms them in logic after its credit registers, and a
+same-clock use would chain that logic into the issue.
+A normal grant on the lanes at *g* is made only when ``egr_eligible`` of its
+queue was high at *g* - 2 and ``egr_flush`` was low then, and a discard
+grant only when ``egr_flush`` was high at *g* - 2.
+
+With a queue manager that presents the release of a grant on the lanes at
+*g* to the engine at *g* + Q, the system must allow for the following:
+
+* the engine's credit thresholds and reserved credit are at least
+  (Q + 4) x 3 x 63 cells, (lag + Q + 2) x 189, because the releases of
+  *g* - 3 to *g* + Q are not yet in the vector that allowed the grant (with
+  the engine's 12-bit credit registers, Q is at most 17);
+* when ``egr_eligible`` of a queue is low from clock *c* on, normal
+  releases of that queue can still reach the engine up to *c* + Q + 1, and
+  when ``egr_flush`` rises at *c*, normal releases can still follow up to
+  *c* + Q + 1;
+* the pause response of the port is therefore longer by Q + 1 clocks, which
+  the link partner's headroom must cover.
+
+The scheduler assumes a report latency, from the grant on the lanes to its
+report presented, of at most 29 clocks.
+A grant at *g* is outstanding from *g* to *g* + L + 1 for a report at
+*g* + L, so a queue granted two packets every clock holds 2 (L + 2)
+outstanding grants, below OUT_LIMIT for L up to 29.
+Longer latencies are allowed and lower a single queue's rate, and none is
+lost.
+
+Under these rules:
+
+* a packet enqueued at *c* into an empty ready queue of a port with no
+  candidate is granted at *c* + 3;
+* a single port can be granted two packets every clock, and three lanes are
+  granted every clock while three or more ports hold issuable candidates;
+* after a two-packet candidate is split over the last lane, its port comes
+  first in the next clock, so two ports with two-packet candidates get 1.5
+  grants a clock each;
+* O\ :sub:`q` never exceeds OUT_LIMIT + 3, because a pick reads the count
+  before the grants of the same clock.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - on
+     - outcome
+   * - enqueue lanes of one clock
+     - one queue
+     - all add, saturating at 65,535 with an enqueue-overflow event
+   * - an enqueue and a pick
+     - one queue
+     - the pick reads the count before the enqueue
+   * - an issue in full or a cancel, and the pick
+     - one port
+     - the port picks in the same clock, on the state before the issue
+   * - a cancel and the pick
+     - one queue
+     - the returned packets count from the next clock; the pick does not
+       choose the cancelled queue, which is neither flushed nor eligible
+   * - an issue and the pick
+     - one queue
+     - the pick reads the deficit, buckets and counts before the issue
+   * - candidates of several ports
+     - the grant lanes
+     - walk order from the grant pointer
+   * - report lanes of one clock
+     - one queue
+     - lane order against the outstanding count before the clock's grants
+   * - a report and a grant issued in one clock
+     - one queue
+     - both apply: the grant adds, the report takes from O\ :sub:`q`
+   * - a round, a grant and reports
+     - one deficit or bucket
+     - all terms add exactly, then the result saturates or is capped
+   * - a register write and the rules
+     - one queue or port
+     - the new value is used from the clock after the write
+   * - a statistic write or clear and an event
+     - one statistic
+     - the events of the write's clock count on top
+   * - an INT_STATUS clear and an event
+     - one cause
+     - the event wins
+   * - APB accesses
+     - one register
+     - one transfer at a time, in order
+
+Scheduler unit buses
+~~~~~~~~~~~~~~~~~~~~
+
+The units exchange the buses below, and the bound checkers read them.
+Every unit has ``NUM_PORTS`` and ``NUM_PRIOS`` parameters and includes
+``rtl/slb_sch_defs.vh``, and every vector is packed by index as at the top.
+NQ is ``NUM_QUEUES``, NP is ``NUM_PORTS`` and NC is ``NUM_PRIOS``.
+A signal without a stage suffix belongs to the clock in which it is used.
+A suffix ``_s1`` marks a register of the block's input stage, which holds at
+*c* what was presented at *c* - 1, and ``_s2`` the grant output registers.
+Every unit also has ``clk`` and ``rst_n`` (the synchronized reset), and the
+units that take lanes have ``ready``.
+
+.. list-table:: ``slb_sch_alloc``, the input stage, the issue and the grant lanes
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``egr_eligible``, ``egr_flush``
+     - in
+     - NQ each
+     - top ports
+   * - ``rpt_valid``, ``rpt_queue``, ``rpt_bytes``, ``rpt_discard``
+     - in
+     - as the top
+     - top ports
+   * - ``cand_valid``
+     - in
+     - NP
+     - v\ :sub:`p`
+   * - ``cand_tc``
+     - in
+     - NP x PRIO_W
+     - t\ :sub:`p`
+   * - ``cand_pkts``
+     - in
+     - NP x 2
+     - n\ :sub:`p`, 1 or 2 while valid
+   * - ``elig_s1``, ``flush_s1``
+     - out
+     - NQ each
+     - e\ :sub:`q`\ (c) and f\ :sub:`q`\ (c)
+   * - ``rpt_valid_s1``, ``rpt_queue_s1``, ``rpt_bytes_s1``,
+       ``rpt_discard_s1``
+     - out
+     - as the top
+     - report lanes applied at this clock, valid only if ``ready`` was high
+       when presented
+   * - ``issue_pkts``
+     - out
+     - NP x 2
+     - packets of the port's candidate issued at this clock, 0 to 2
+   * - ``issue_discard``
+     - out
+     - NP
+     - the port's candidate is issuable as discards (f\ :sub:`q`\ (c))
+   * - ``cancel``
+     - out
+     - NP
+     - the port's candidate is cancelled at this clock
+   * - ``gnt_valid``, ``gnt_queue``, ``gnt_discard``
+     - out
+     - as the top
+     - grant lanes, ``_s2`` registers inside
+   * - ``err_rpt_zero``
+     - out
+     - 1
+     - a report with zero bytes is applied at this clock
+
+.. list-table:: ``slb_sch_port``, one per port, the pick and the candidate
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``q_count_nz``, ``q_count_two``
+     - in
+     - NC each
+     - N\ :sub:`q` > 0, N\ :sub:`q` >= 2, of the port's queues by class
+   * - ``q_out_ok``
+     - in
+     - NC
+     - O\ :sub:`q` < OUT_LIMIT
+   * - ``q_in_credit``, ``q_credit_after_round``
+     - in
+     - NC each
+     - D\ :sub:`q` > 0, D\ :sub:`q` + quantum > 0
+   * - ``q_conform``
+     - in
+     - NC
+     - the queue shaper conforms
+   * - ``q_dwrr``
+     - in
+     - NC
+     - Q_CFG bit 0
+   * - ``q_estimate``
+     - in
+     - NC x EST_W
+     - length estimates
+   * - ``q_rpt_corr``
+     - in
+     - NC x 3 x CORR_W
+     - each queue's report corrections by lane
+   * - ``elig_s1``, ``flush_s1``
+     - in
+     - NC each
+     - the port's slice of the sampled bits
+   * - ``port_conform``
+     - in
+     - 1
+     - the port shaper conforms
+   * - ``issue_pkts``, ``issue_discard``, ``cancel``
+     - in
+     - 2, 1, 1
+     - the port's slice of the allocator's outputs
+   * - ``cand_valid``, ``cand_tc``, ``cand_pkts``
+     - out
+     - 1, PRIO_W, 2
+     - the candidate register
+   * - ``pick_valid``, ``pick_tc``, ``pick_pkts``
+     - out
+     - 1, PRIO_W, 2
+     - the candidate formed at this clock
+   * - ``pick_kind``
+     - out
+     - 2
+     - 0 flush, 1 strict priority, 2 DWRR in credit, 3 DWRR after a round
+   * - ``q_take``
+     - out
+     - NC x 2
+     - packets leaving N\ :sub:`q` into the new candidate
+   * - ``q_return``
+     - out
+     - NC x 2
+     - packets of a cancelled candidate returning to N\ :sub:`q`
+   * - ``q_round``
+     - out
+     - NC
+     - the queue adds its quantum at this clock
+   * - ``q_issue_normal``, ``q_issue_discard``
+     - out
+     - NC x 2 each
+     - grants of each queue issued at this clock
+   * - ``q_cand_pkts``
+     - out
+     - NC x 2
+     - packets of each queue in the candidate register
+   * - ``port_charge_pkts``, ``port_charge_bytes``
+     - out
+     - 2, EST_W
+     - normal grants of the port at this clock and their queue's estimate
+   * - ``port_corr``
+     - out
+     - 3 x CORR_W
+     - corrections of the port's queues by lane, for the port bucket
+
+.. list-table:: ``slb_sch_queue``, one per queue (parameter ``QUEUE_INDEX``)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``enq_valid``, ``enq_queue``
+     - in
+     - as the top
+     - enqueue lanes, taken while ``ready`` is high
+   * - ``take``, ``give_back``
+     - in
+     - 2 each
+     - ``q_take`` and ``q_return`` of its port
+   * - ``round``
+     - in
+     - 1
+     - ``q_round`` of its port
+   * - ``issue_normal``, ``issue_discard``
+     - in
+     - 2 each
+     - its grants issued at this clock
+   * - ``cand_pkts``
+     - in
+     - 2
+     - its packets in the candidate register
+   * - ``rpt_valid_s1``, ``rpt_queue_s1``, ``rpt_bytes_s1``,
+       ``rpt_discard_s1``
+     - in
+     - as the top
+     - report lanes applied at this clock
+   * - ``cfg_dwrr``, ``cfg_quantum``, ``cfg_estimate``, ``cfg_overhead``
+     - in
+     - 1, QUANTUM_W, EST_W, OVERHEAD_W
+     - settings
+   * - ``count``, ``outstanding``, ``deficit``
+     - out
+     - COUNT_W, OUT_W, DEFICIT_W
+     - N\ :sub:`q`, O\ :sub:`q`, D\ :sub:`q`
+   * - ``count_nz``, ``count_two``, ``out_ok``, ``in_credit``,
+       ``credit_after_round``
+     - out
+     - 1 each
+     - flags for the pick
+   * - ``rpt_corr``
+     - out
+     - 3 x CORR_W
+     - correction of each lane accepted on this queue without discard, zero
+       otherwise
+   * - ``stat_bytes``
+     - out
+     - 16
+     - bytes of this clock's accepted normal reports
+   * - ``err_enq_full``, ``err_rpt_unexpected``
+     - out
+     - 1 each
+     - events at this clock
+
+.. list-table:: ``slb_sch_shaper``, one token bucket
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``cfg_enable``, ``cfg_rate``, ``cfg_burst``
+     - in
+     - 1, RATE_W, BURST_W
+     - settings
+   * - ``charge_pkts``, ``charge_bytes``
+     - in
+     - 2, EST_W
+     - normal grants at this clock and the estimate of their queue
+   * - ``corr``
+     - in
+     - 3 x CORR_W
+     - accepted report corrections by lane, zero where none
+   * - ``bucket``
+     - out
+     - BUCKET_W
+     - the bucket
+   * - ``conform``
+     - out
+     - 1
+     - disabled or above zero
+
+.. list-table:: ``slb_sch_csr``, registers, statistics and interrupts
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - APB4 slave ports
+     - 
+     - as the top
+     - 
+   * - ``q_count``, ``q_outstanding``, ``q_cand_pkts``, ``q_deficit``,
+       ``q_bucket``, ``p_bucket``
+     - in
+     - NQ or NP x field
+     - state for the read-only views
+   * - ``ev_normal``, ``ev_discard``
+     - in
+     - NQ x 2 each
+     - grants issued at this clock
+   * - ``ev_bytes``
+     - in
+     - NQ x 16
+     - ``stat_bytes`` of every queue
+   * - ``ev_enq_full``, ``ev_rpt_unexpected``
+     - in
+     - NQ each
+     - error events of every queue
+   * - ``ev_rpt_zero``
+     - in
+     - 1
+     - ``err_rpt_zero``
+   * - ``cfg_dwrr``, ``cfg_q_shaper``
+     - out
+     - NQ each
+     - Q_CFG bits
+   * - ``cfg_quantum``, ``cfg_estimate``, ``cfg_q_rate``, ``cfg_q_burst``
+     - out
+     - NQ x field
+     - per-queue settings
+   * - ``cfg_p_shaper``, ``cfg_p_rate``, ``cfg_p_burst``
+     - out
+     - NP x field
+     - per-port settings
+   * - ``cfg_overhead``
+     - out
+     - OVERHEAD_W
+     - OVERHEAD
+   * - ``irq``
+     - out
+     - 1
+     - top port
