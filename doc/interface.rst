@@ -1267,8 +1267,7 @@ issued and ``pready`` is held low, so an APB transfer waits, as in the
 engine.
 Reset clears every count, candidate, pointer, deficit, statistic, interrupt
 cause and register, sets every bucket to its full reset burst, and clears
-the sampled eligibility and flush bits, which are therefore zero in the first
-clock with ``ready`` high.
+the sampled eligibility and flush bits.
 Packets that the queue manager still holds after a reset are unknown to the
 scheduler and are never granted, and reports for grants issued before the
 reset are unexpected reports (see Reports).
