@@ -1385,8 +1385,12 @@ Enqueues
 An enqueue lane presented at *c* with ``ready`` high adds one to the count
 of its queue at *c* + 1.
 Lanes on one queue add up.
-When the count at *c* + 1 would pass 65,535, it is 65,535 instead, the
-packets beyond it are lost, and the clock is an enqueue-overflow event.
+The count at *c* + 1 is the count at *c* with the enqueues, the packets that
+a cancel returns and the packets that a pick takes (see below), summed
+exactly.
+When that sum would pass 65,535, the count is 65,535 instead, the packets
+beyond it are lost, and the clock is an enqueue-overflow event, also when the
+packets returned by a cancel take it past the limit.
 
 Picking a candidate
 ~~~~~~~~~~~~~~~~~~~
@@ -1467,8 +1471,8 @@ it that were accepted on the same queue is below O\ :sub:`q`\ (a).
 An accepted report takes one from O\ :sub:`q` at *a* + 1.
 A report that is not accepted is an unexpected-report event and has no
 other effect.
-A report with ``rpt_bytes`` of zero is a zero-byte event, whether accepted or
-not, and counts as zero bytes.
+A report with ``rpt_bytes`` of zero on a queue below ``NUM_QUEUES`` is a
+zero-byte event, whether accepted or not, and counts as zero bytes.
 An accepted report with ``rpt_discard`` low has the correction
 
    x = bytes + overhead - estimate
@@ -1515,7 +1519,9 @@ where, for a queue bucket, m and X are those of the deficit above, and for a
 port bucket, m is the number of normal grants issued at *c* on the port
 (all of one queue, so the estimate is that queue's) and X is the sum of the
 corrections of the reports accepted at *c* on every queue of the port.
-A shaper *conforms* at *c* when it is disabled or its bucket is above zero.
+A shaper *conforms* at *c* when it is disabled or its bucket, with its
+fraction bits, is above zero, so a bucket that reads as zero whole bytes can
+conform.
 A bucket keeps filling up to its burst while its queue is paused or idle.
 A bucket is full after reset and stays full while disabled, so a shaper that
 is enabled starts full.
@@ -1539,7 +1545,9 @@ is high, reads returning the value of the first access clock, and
 register.
 A write therefore takes effect in the clock after its access ends: a write
 completing at *w* is used by the rules from *w* + 1.
-Addresses of queues and ports beyond the configured size are not mapped.
+The queue number *q* in an address is ``port * NUM_PRIOS + tc`` of the
+configured size, and addresses of queues and ports beyond the configured size
+are not mapped (at 2 x 2, queue 3 is at 0x1060 and 0x1080 is not mapped).
 
 .. list-table:: Scheduler global registers
    :header-rows: 1
@@ -1668,7 +1676,8 @@ A change under traffic acts on the next use of the register and never on a
 pending candidate, which only the flush and eligibility bits at issue can
 cancel.
 A quantum acts at the next round, and a rate and a burst at the next bucket
-update, so a burst written below the bucket cuts it at *w* + 1.
+update, so a burst written below the bucket cuts it in the update of
+*w* + 1 and the bucket shows the cut from *w* + 2.
 A queue switched to strict priority has a zero deficit from *w* + 2, and a
 queue switched to DWRR starts from zero.
 A shaper disabled at *w* is full from *w* + 2, and enabled it starts full.
@@ -1825,7 +1834,8 @@ A signal without a stage suffix belongs to the clock in which it is used.
 A suffix ``_s1`` marks a register of the block's input stage, which holds at
 *c* what was presented at *c* - 1, and ``_s2`` the grant output registers.
 Every unit also has ``clk`` and ``rst_n`` (the synchronized reset), and the
-units that take lanes have ``ready``.
+units that take lanes or APB transfers (``slb_sch_alloc``, ``slb_sch_queue``
+and ``slb_sch_csr``) have ``ready``.
 
 .. list-table:: ``slb_sch_alloc``, the input stage, the issue and the grant lanes
    :header-rows: 1
@@ -1939,7 +1949,8 @@ units that take lanes have ``ready``.
    * - ``pick_valid``, ``pick_tc``, ``pick_pkts``
      - out
      - 1, PRIO_W, 2
-     - the candidate formed at this clock
+     - the candidate formed at this clock, the last three meaningful only
+       while ``pick_valid`` is high
    * - ``pick_kind``
      - out
      - 2
