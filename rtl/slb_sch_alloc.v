@@ -1,0 +1,326 @@
+module slb_sch_alloc (
+  clk,
+  rst_n,
+  ready,
+  egr_eligible,
+  egr_flush,
+  rpt_valid,
+  rpt_queue,
+  rpt_bytes,
+  rpt_discard,
+  cand_valid,
+  cand_tc,
+  cand_pkts,
+  elig_s1,
+  flush_s1,
+  rpt_valid_s1,
+  rpt_queue_s1,
+  rpt_bytes_s1,
+  rpt_discard_s1,
+  issue_pkts,
+  issue_discard,
+  cancel,
+  gnt_valid,
+  gnt_queue,
+  gnt_discard,
+  err_rpt_zero
+);
+  parameter NUM_PORTS = 16;
+  parameter NUM_PRIOS = 8;
+  `include "slb_sch_defs.vh"
+
+  // lanes taken as a thermometer, bit k set for more than k lanes
+  localparam USED_W = NUM_LANES;
+  localparam [PKTS_W-1:0] PKTS_ONE = 2'd1;
+  localparam [PKTS_W-1:0] PKTS_TWO = 2'd2;
+  localparam [31:0] QUEUE_END = NUM_QUEUES;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ready;
+
+  // eligibility and report lanes, as presented at the ports
+  input wire [NUM_QUEUES-1:0] egr_eligible;
+  input wire [NUM_QUEUES-1:0] egr_flush;
+  input wire [NUM_LANES-1:0] rpt_valid;
+  input wire [NUM_LANES*QUEUE_W-1:0] rpt_queue;
+  input wire [NUM_LANES*BYTES_W-1:0] rpt_bytes;
+  input wire [NUM_LANES-1:0] rpt_discard;
+
+  // candidates of the ports
+  input wire [NUM_PORTS-1:0] cand_valid;
+  input wire [NUM_PORTS*PRIO_W-1:0] cand_tc;
+  input wire [NUM_PORTS*PKTS_W-1:0] cand_pkts;
+
+  // input stage
+  output wire [NUM_QUEUES-1:0] elig_s1;
+  output wire [NUM_QUEUES-1:0] flush_s1;
+  output wire [NUM_LANES-1:0] rpt_valid_s1;
+  output wire [NUM_LANES*QUEUE_W-1:0] rpt_queue_s1;
+  output wire [NUM_LANES*BYTES_W-1:0] rpt_bytes_s1;
+  output wire [NUM_LANES-1:0] rpt_discard_s1;
+
+  // issue of each port at this clock
+  output wire [NUM_PORTS*PKTS_W-1:0] issue_pkts;
+  output wire [NUM_PORTS-1:0] issue_discard;
+  output wire [NUM_PORTS-1:0] cancel;
+
+  // grant lanes
+  output wire [NUM_LANES-1:0] gnt_valid;
+  output wire [NUM_LANES*QUEUE_W-1:0] gnt_queue;
+  output wire [NUM_LANES-1:0] gnt_discard;
+
+  output wire err_rpt_zero;
+
+  genvar port;
+  genvar lane;
+
+  // lanes a + b, held at NUM_LANES, written out for three lanes
+  function [USED_W-1:0] used_add;
+    input [USED_W-1:0] a;
+    input [USED_W-1:0] b;
+    begin
+      used_add[0] = a[0] | b[0];
+      used_add[1] = a[1] | b[1] | (a[0] & b[0]);
+      used_add[2] = a[2] | b[2] | (a[1] & b[0]) | (a[0] & b[1]);
+    end
+  endfunction
+
+  // S1: sampled bits, and report lanes taken while ready is high
+  reg [NUM_QUEUES-1:0] alloc_elig_s1;
+  reg [NUM_QUEUES-1:0] alloc_flush_s1;
+  reg [NUM_LANES-1:0] alloc_rpt_valid_s1;
+  reg [NUM_LANES*QUEUE_W-1:0] alloc_rpt_queue_s1;
+  reg [NUM_LANES*BYTES_W-1:0] alloc_rpt_bytes_s1;
+  reg [NUM_LANES-1:0] alloc_rpt_discard_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_elig_s1 <= {NUM_QUEUES{1'b0}};
+      alloc_flush_s1 <= {NUM_QUEUES{1'b0}};
+      alloc_rpt_valid_s1 <= {NUM_LANES{1'b0}};
+      alloc_rpt_queue_s1 <= {NUM_LANES * QUEUE_W{1'b0}};
+      alloc_rpt_bytes_s1 <= {NUM_LANES * BYTES_W{1'b0}};
+      alloc_rpt_discard_s1 <= {NUM_LANES{1'b0}};
+    end else begin
+      alloc_elig_s1 <= egr_eligible;
+      alloc_flush_s1 <= egr_flush;
+      alloc_rpt_valid_s1 <= {NUM_LANES{ready}} & rpt_valid;
+      alloc_rpt_queue_s1 <= rpt_queue;
+      alloc_rpt_bytes_s1 <= rpt_bytes;
+      alloc_rpt_discard_s1 <= rpt_discard;
+    end
+  end
+
+  // zero-byte reports on queues in range
+  wire [NUM_LANES-1:0] alloc_rpt_zero_s1;
+
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_rpt_lane
+      wire [QUEUE_W:0] queue = {1'b0, alloc_rpt_queue_s1[lane*QUEUE_W+:QUEUE_W]};
+
+      assign alloc_rpt_zero_s1[lane] = alloc_rpt_valid_s1[lane] && queue < QUEUE_END[QUEUE_W:0] &&
+          alloc_rpt_bytes_s1[lane*BYTES_W+:BYTES_W] == {BYTES_W{1'b0}};
+    end
+  endgenerate
+
+  // issuable candidates, from registers
+  reg [PORT_W-1:0] alloc_grant_ptr;
+  wire [NUM_PORTS*QUEUE_W-1:0] alloc_cand_queue;
+  wire [NUM_PORTS-1:0] alloc_discard_ok;
+  wire [NUM_PORTS-1:0] alloc_cancel;
+  wire [NUM_PORTS*USED_W-1:0] alloc_demand;
+  wire [NUM_PORTS-1:0] alloc_at_ptr;
+  reg [NUM_PORTS-1:0] alloc_at_or_after_ptr;
+
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      localparam [31:0] PORT_INDEX = port;
+      localparam [31:0] QUEUE_BASE = port * NUM_PRIOS;
+      wire [PRIO_W-1:0] tc = cand_tc[port*PRIO_W+:PRIO_W];
+      wire [PKTS_W-1:0] pkts = cand_pkts[port*PKTS_W+:PKTS_W];
+      reg elig;
+      reg flush;
+      integer prio;
+
+      always @(*) begin
+        elig = 1'b0;
+        flush = 1'b0;
+        for (prio = 0; prio < NUM_PRIOS; prio = prio + 1) begin
+          if (tc == prio[PRIO_W-1:0]) begin
+            elig = alloc_elig_s1[port*NUM_PRIOS+prio];
+            flush = alloc_flush_s1[port*NUM_PRIOS+prio];
+          end
+        end
+      end
+
+      assign alloc_cand_queue[port*QUEUE_W+:QUEUE_W] = QUEUE_BASE[QUEUE_W-1:0] +
+          {{PORT_W{1'b0}}, tc};
+      assign alloc_discard_ok[port] = cand_valid[port] && flush;
+      assign alloc_cancel[port] = cand_valid[port] && !flush && !elig;
+      assign alloc_demand[port*USED_W+:USED_W] = {1'b0, pkts == PKTS_TWO, 1'b1} &
+          {USED_W{cand_valid[port] && (flush || elig)}};
+      assign alloc_at_ptr[port] = alloc_grant_ptr == PORT_INDEX[PORT_W-1:0];
+    end
+  endgenerate
+
+  reg [NUM_PORTS-1:0] alloc_ptr_upto;
+  integer mask_index;
+
+  always @(*) begin
+    alloc_ptr_upto = {NUM_PORTS{1'b0}};
+    for (mask_index = 0; mask_index < NUM_PORTS; mask_index = mask_index + 1) begin
+      alloc_ptr_upto[mask_index] = 1'b1;
+      alloc_at_or_after_ptr[mask_index] = (alloc_at_ptr & alloc_ptr_upto) != {NUM_PORTS{1'b0}};
+    end
+  end
+
+  // The walk is two parallel prefixes of saturating lane counts, one over the
+  // ports at or after the pointer and one over all ports. A port below the
+  // pointer adds the first total to its own prefix, so no rotation is needed.
+  reg [NUM_PORTS*USED_W-1:0] alloc_scan_upper;
+  reg [NUM_PORTS*USED_W-1:0] alloc_scan_all;
+  integer span;
+  integer scan_index;
+
+  always @(*) begin
+    for (scan_index = 0; scan_index < NUM_PORTS; scan_index = scan_index + 1) begin
+      alloc_scan_all[scan_index*USED_W+:USED_W] = alloc_demand[scan_index*USED_W+:USED_W];
+      alloc_scan_upper[scan_index*USED_W+:USED_W] = alloc_demand[scan_index*USED_W+:USED_W] &
+          {USED_W{alloc_at_or_after_ptr[scan_index]}};
+    end
+    for (span = 1; span < NUM_PORTS; span = span * 2) begin
+      for (scan_index = NUM_PORTS - 1; scan_index >= span; scan_index = scan_index - 1) begin
+        alloc_scan_all[scan_index*USED_W+:USED_W] = used_add(
+            alloc_scan_all[scan_index*USED_W+:USED_W],
+            alloc_scan_all[(scan_index-span)*USED_W+:USED_W]);
+        alloc_scan_upper[scan_index*USED_W+:USED_W] = used_add(
+            alloc_scan_upper[scan_index*USED_W+:USED_W],
+            alloc_scan_upper[(scan_index-span)*USED_W+:USED_W]);
+      end
+    end
+  end
+
+  wire [USED_W-1:0] alloc_upper_total;
+  wire [USED_W-1:0] alloc_used;
+
+  assign alloc_upper_total = alloc_scan_upper[(NUM_PORTS-1)*USED_W+:USED_W];
+  assign alloc_used = alloc_scan_all[(NUM_PORTS-1)*USED_W+:USED_W];
+
+  // lanes taken ahead of and through each port in walk order
+  wire [NUM_PORTS-1:0] alloc_last;
+  wire [NUM_PORTS-1:0] alloc_keeps;
+  wire [NUM_PORTS*PORT_W-1:0] alloc_ptr_vote;
+  wire [NUM_LANES*NUM_PORTS-1:0] alloc_lane_hit;
+
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_walk
+      localparam [31:0] PORT_INDEX = port;
+      localparam [31:0] PORT_NEXT = (port == NUM_PORTS - 1) ? 0 : port + 1;
+      wire [USED_W-1:0] demand = alloc_demand[port*USED_W+:USED_W];
+      wire [USED_W-1:0] upper_below;
+      wire [USED_W-1:0] all_below;
+      wire [USED_W-1:0] ahead;
+      wire [USED_W-1:0] through;
+
+      if (port == 0) begin : g_first
+        assign upper_below = {USED_W{1'b0}};
+        assign all_below = {USED_W{1'b0}};
+      end else begin : g_rest
+        assign upper_below = alloc_scan_upper[(port-1)*USED_W+:USED_W];
+        assign all_below = alloc_scan_all[(port-1)*USED_W+:USED_W];
+      end
+
+      assign ahead = alloc_at_or_after_ptr[port] ? upper_below :
+          used_add(alloc_upper_total, all_below);
+      assign through = used_add(ahead, demand);
+
+      assign alloc_last[port] = through != ahead && through == alloc_used;
+      assign alloc_keeps[port] = demand[1] && ahead[1] && !ahead[2];
+      assign alloc_ptr_vote[port*PORT_W+:PORT_W] = !alloc_last[port] ? {PORT_W{1'b0}} :
+          alloc_keeps[port] ? PORT_INDEX[PORT_W-1:0] : PORT_NEXT[PORT_W-1:0];
+
+      assign issue_pkts[port*PKTS_W+:PKTS_W] = ahead[2] ? {PKTS_W{1'b0}} :
+          alloc_keeps[port] ? PKTS_ONE : {demand[1], demand[0] && !demand[1]};
+
+      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
+        assign alloc_lane_hit[lane*NUM_PORTS+port] = !ahead[lane] && through[lane];
+      end
+    end
+  endgenerate
+
+  // grant pointer
+  reg [PORT_W-1:0] alloc_grant_ptr_next;
+  integer vote_index;
+
+  always @(*) begin
+    alloc_grant_ptr_next = {PORT_W{1'b0}};
+    for (vote_index = 0; vote_index < NUM_PORTS; vote_index = vote_index + 1) begin
+      alloc_grant_ptr_next = alloc_grant_ptr_next | alloc_ptr_vote[vote_index*PORT_W+:PORT_W];
+    end
+    if (!alloc_used[0]) begin
+      alloc_grant_ptr_next = alloc_grant_ptr;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_grant_ptr <= {PORT_W{1'b0}};
+    end else begin
+      alloc_grant_ptr <= alloc_grant_ptr_next;
+    end
+  end
+
+  // S2: grant lanes
+  reg [NUM_LANES-1:0] alloc_gnt_valid_s2;
+  reg [NUM_LANES*QUEUE_W-1:0] alloc_gnt_queue_s2;
+  reg [NUM_LANES-1:0] alloc_gnt_discard_s2;
+  reg [NUM_LANES-1:0] alloc_gnt_valid;
+  reg [NUM_LANES*QUEUE_W-1:0] alloc_gnt_queue;
+  reg [NUM_LANES-1:0] alloc_gnt_discard;
+  integer lane_index;
+  integer hit_index;
+
+  always @(*) begin
+    for (lane_index = 0; lane_index < NUM_LANES; lane_index = lane_index + 1) begin
+      alloc_gnt_valid[lane_index] = alloc_used[lane_index];
+      alloc_gnt_queue[lane_index*QUEUE_W+:QUEUE_W] = {QUEUE_W{1'b0}};
+      alloc_gnt_discard[lane_index] = 1'b0;
+      for (hit_index = 0; hit_index < NUM_PORTS; hit_index = hit_index + 1) begin
+        if (alloc_lane_hit[lane_index*NUM_PORTS+hit_index]) begin
+          alloc_gnt_queue[lane_index*QUEUE_W+:QUEUE_W] =
+              alloc_gnt_queue[lane_index*QUEUE_W+:QUEUE_W] |
+              alloc_cand_queue[hit_index*QUEUE_W+:QUEUE_W];
+          alloc_gnt_discard[lane_index] = alloc_gnt_discard[lane_index] |
+              alloc_discard_ok[hit_index];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_gnt_valid_s2 <= {NUM_LANES{1'b0}};
+      alloc_gnt_queue_s2 <= {NUM_LANES * QUEUE_W{1'b0}};
+      alloc_gnt_discard_s2 <= {NUM_LANES{1'b0}};
+    end else begin
+      alloc_gnt_valid_s2 <= alloc_gnt_valid;
+      alloc_gnt_queue_s2 <= alloc_gnt_queue;
+      alloc_gnt_discard_s2 <= alloc_gnt_discard;
+    end
+  end
+
+  assign elig_s1 = alloc_elig_s1;
+  assign flush_s1 = alloc_flush_s1;
+  assign rpt_valid_s1 = alloc_rpt_valid_s1;
+  assign rpt_queue_s1 = alloc_rpt_queue_s1;
+  assign rpt_bytes_s1 = alloc_rpt_bytes_s1;
+  assign rpt_discard_s1 = alloc_rpt_discard_s1;
+  assign issue_discard = alloc_discard_ok;
+  assign cancel = alloc_cancel;
+  assign gnt_valid = alloc_gnt_valid_s2;
+  assign gnt_queue = alloc_gnt_queue_s2;
+  assign gnt_discard = alloc_gnt_discard_s2;
+  assign err_rpt_zero = alloc_rpt_zero_s1 != {NUM_LANES{1'b0}};
+
+endmodule
