@@ -1,0 +1,28 @@
+# asap7 times are in picoseconds
+set clk_period 2083
+set clk_port [get_ports clk]
+
+create_clock -name clk -period $clk_period $clk_port
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# port budgets, as the engine's
+set in_max [expr {0.20 * $clk_period}]
+set in_min 40
+set out_max [expr {0.20 * $clk_period}]
+set out_min -20
+
+set inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+
+set_input_delay -max $in_max -clock clk $inputs
+set_input_delay -min $in_min -clock clk $inputs
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+# rst_n is released through the two-flop synchronizer, so no path from the
+# port is timed
+set_false_path -from [get_ports rst_n]
+
+# Until placement builds the tree of the synchronized reset, only the data
+# pins are timed. The layout lifts this exception before the clock tree.
+set_false_path -to [all_registers -async_pins]
