@@ -1864,6 +1864,11 @@ and ``slb_sch_csr``) have ``ready``.
      - in
      - NP x 2
      - n\ :sub:`p`, 1 or 2 while valid
+   * - ``cand_elig``, ``cand_flush``
+     - in
+     - NP each
+     - e\ :sub:`q`\ (c) and f\ :sub:`q`\ (c) of each port's candidate, low
+       while v\ :sub:`p` is low
    * - ``elig_s1``, ``flush_s1``
      - out
      - NQ each
@@ -1886,6 +1891,10 @@ and ``slb_sch_csr``) have ``ready``.
      - out
      - NP
      - the port's candidate is cancelled at this clock
+   * - ``free``
+     - out
+     - NP
+     - the port is free at this clock
    * - ``gnt_valid``, ``gnt_queue``, ``gnt_discard``
      - out
      - as the top
@@ -1934,18 +1943,27 @@ and ``slb_sch_csr``) have ``ready``.
      - in
      - NC each
      - the port's slice of the sampled bits
+   * - ``egr_eligible``, ``egr_flush``
+     - in
+     - NC each
+     - the port's slice of the top ports
    * - ``port_conform``
      - in
      - 1
      - the port shaper conforms
-   * - ``issue_pkts``, ``issue_discard``, ``cancel``
+   * - ``issue_pkts``, ``issue_discard``, ``cancel``, ``free``
      - in
-     - 2, 1, 1
+     - 2, 1, 1, 1
      - the port's slice of the allocator's outputs
    * - ``cand_valid``, ``cand_tc``, ``cand_pkts``
      - out
      - 1, PRIO_W, 2
      - the candidate register
+   * - ``cand_elig``, ``cand_flush``
+     - out
+     - 1 each
+     - e\ :sub:`q`\ (c) and f\ :sub:`q`\ (c) of the candidate's queue, low
+       while ``cand_valid`` is low
    * - ``pick_valid``, ``pick_tc``, ``pick_pkts``
      - out
      - 1, PRIO_W, 2

@@ -11,6 +11,8 @@ module slb_sch_alloc (
   cand_valid,
   cand_tc,
   cand_pkts,
+  cand_elig,
+  cand_flush,
   elig_s1,
   flush_s1,
   rpt_valid_s1,
@@ -20,6 +22,7 @@ module slb_sch_alloc (
   issue_pkts,
   issue_discard,
   cancel,
+  free,
   gnt_valid,
   gnt_queue,
   gnt_discard,
@@ -51,6 +54,8 @@ module slb_sch_alloc (
   input wire [NUM_PORTS-1:0] cand_valid;
   input wire [NUM_PORTS*PRIO_W-1:0] cand_tc;
   input wire [NUM_PORTS*PKTS_W-1:0] cand_pkts;
+  input wire [NUM_PORTS-1:0] cand_elig;
+  input wire [NUM_PORTS-1:0] cand_flush;
 
   // input stage
   output wire [NUM_QUEUES-1:0] elig_s1;
@@ -64,6 +69,7 @@ module slb_sch_alloc (
   output wire [NUM_PORTS*PKTS_W-1:0] issue_pkts;
   output wire [NUM_PORTS-1:0] issue_discard;
   output wire [NUM_PORTS-1:0] cancel;
+  output wire [NUM_PORTS-1:0] free;
 
   // grant lanes
   output wire [NUM_LANES-1:0] gnt_valid;
@@ -125,87 +131,54 @@ module slb_sch_alloc (
   endgenerate
 
   // issuable candidates, from registers
-  reg [PORT_W-1:0] alloc_grant_ptr;
+  reg [NUM_PORTS-1:0] alloc_ptr_mask;
   wire [NUM_PORTS*QUEUE_W-1:0] alloc_cand_queue;
-  wire [NUM_PORTS-1:0] alloc_discard_ok;
-  wire [NUM_PORTS-1:0] alloc_cancel;
+  wire [NUM_PORTS-1:0] alloc_issuable;
+  wire [NUM_PORTS-1:0] alloc_two;
   wire [NUM_PORTS*USED_W-1:0] alloc_demand;
-  wire [NUM_PORTS-1:0] alloc_at_ptr;
-  reg [NUM_PORTS-1:0] alloc_at_or_after_ptr;
 
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
-      localparam [31:0] PORT_INDEX = port;
       localparam [31:0] QUEUE_BASE = port * NUM_PRIOS;
       wire [PRIO_W-1:0] tc = cand_tc[port*PRIO_W+:PRIO_W];
-      wire [PKTS_W-1:0] pkts = cand_pkts[port*PKTS_W+:PKTS_W];
-      reg elig;
-      reg flush;
-      integer prio;
-
-      always @(*) begin
-        elig = 1'b0;
-        flush = 1'b0;
-        for (prio = 0; prio < NUM_PRIOS; prio = prio + 1) begin
-          if (tc == prio[PRIO_W-1:0]) begin
-            elig = alloc_elig_s1[port*NUM_PRIOS+prio];
-            flush = alloc_flush_s1[port*NUM_PRIOS+prio];
-          end
-        end
-      end
 
       assign alloc_cand_queue[port*QUEUE_W+:QUEUE_W] = QUEUE_BASE[QUEUE_W-1:0] +
           {{PORT_W{1'b0}}, tc};
-      assign alloc_discard_ok[port] = cand_valid[port] && flush;
-      assign alloc_cancel[port] = cand_valid[port] && !flush && !elig;
-      assign alloc_demand[port*USED_W+:USED_W] = {1'b0, pkts == PKTS_TWO, 1'b1} &
-          {USED_W{cand_valid[port] && (flush || elig)}};
-      assign alloc_at_ptr[port] = alloc_grant_ptr == PORT_INDEX[PORT_W-1:0];
+      assign alloc_issuable[port] = cand_elig[port] || cand_flush[port];
+      assign alloc_two[port] = cand_pkts[port*PKTS_W+:PKTS_W] == PKTS_TWO;
+      assign alloc_demand[port*USED_W+:USED_W] = {1'b0, alloc_two[port] && alloc_issuable[port],
+          alloc_issuable[port]};
     end
   endgenerate
 
-  reg [NUM_PORTS-1:0] alloc_ptr_upto;
-  integer mask_index;
-
-  always @(*) begin
-    alloc_ptr_upto = {NUM_PORTS{1'b0}};
-    for (mask_index = 0; mask_index < NUM_PORTS; mask_index = mask_index + 1) begin
-      alloc_ptr_upto[mask_index] = 1'b1;
-      alloc_at_or_after_ptr[mask_index] = (alloc_at_ptr & alloc_ptr_upto) != {NUM_PORTS{1'b0}};
-    end
-  end
-
-  // The walk is two parallel prefixes of saturating lane counts, one over the
-  // ports at or after the pointer and one over all ports. A port below the
-  // pointer adds the first total to its own prefix, so no rotation is needed.
-  reg [NUM_PORTS*USED_W-1:0] alloc_scan_upper;
-  reg [NUM_PORTS*USED_W-1:0] alloc_scan_all;
+  // The walk is one prefix of saturating lane counts over the ports at or
+  // after the pointer followed by the ports below it, each in index order,
+  // so no rotation is needed. The ports below the pointer find their lanes
+  // ahead in the second half, without a total that fans out to every port.
+  localparam SCAN_N = 2 * NUM_PORTS;
+  reg [SCAN_N*USED_W-1:0] alloc_scan;
   integer span;
   integer scan_index;
 
   always @(*) begin
     for (scan_index = 0; scan_index < NUM_PORTS; scan_index = scan_index + 1) begin
-      alloc_scan_all[scan_index*USED_W+:USED_W] = alloc_demand[scan_index*USED_W+:USED_W];
-      alloc_scan_upper[scan_index*USED_W+:USED_W] = alloc_demand[scan_index*USED_W+:USED_W] &
-          {USED_W{alloc_at_or_after_ptr[scan_index]}};
+      alloc_scan[scan_index*USED_W+:USED_W] = alloc_demand[scan_index*USED_W+:USED_W] &
+          {USED_W{alloc_ptr_mask[scan_index]}};
+      alloc_scan[(NUM_PORTS+scan_index)*USED_W+:USED_W] =
+          alloc_demand[scan_index*USED_W+:USED_W] & {USED_W{!alloc_ptr_mask[scan_index]}};
     end
-    for (span = 1; span < NUM_PORTS; span = span * 2) begin
-      for (scan_index = NUM_PORTS - 1; scan_index >= span; scan_index = scan_index - 1) begin
-        alloc_scan_all[scan_index*USED_W+:USED_W] = used_add(
-            alloc_scan_all[scan_index*USED_W+:USED_W],
-            alloc_scan_all[(scan_index-span)*USED_W+:USED_W]);
-        alloc_scan_upper[scan_index*USED_W+:USED_W] = used_add(
-            alloc_scan_upper[scan_index*USED_W+:USED_W],
-            alloc_scan_upper[(scan_index-span)*USED_W+:USED_W]);
+    for (span = 1; span < SCAN_N; span = span * 2) begin
+      for (scan_index = SCAN_N - 1; scan_index >= span; scan_index = scan_index - 1) begin
+        alloc_scan[scan_index*USED_W+:USED_W] = used_add(
+            alloc_scan[scan_index*USED_W+:USED_W],
+            alloc_scan[(scan_index-span)*USED_W+:USED_W]);
       end
     end
   end
 
-  wire [USED_W-1:0] alloc_upper_total;
   wire [USED_W-1:0] alloc_used;
 
-  assign alloc_upper_total = alloc_scan_upper[(NUM_PORTS-1)*USED_W+:USED_W];
-  assign alloc_used = alloc_scan_all[(NUM_PORTS-1)*USED_W+:USED_W];
+  assign alloc_used = alloc_scan[(SCAN_N-1)*USED_W+:USED_W];
 
   // lanes taken ahead of and through each port in walk order
   wire [NUM_PORTS-1:0] alloc_last;
@@ -219,20 +192,18 @@ module slb_sch_alloc (
       localparam [31:0] PORT_NEXT = (port == NUM_PORTS - 1) ? 0 : port + 1;
       wire [USED_W-1:0] demand = alloc_demand[port*USED_W+:USED_W];
       wire [USED_W-1:0] upper_below;
-      wire [USED_W-1:0] all_below;
+      wire [USED_W-1:0] lower_below;
       wire [USED_W-1:0] ahead;
       wire [USED_W-1:0] through;
 
       if (port == 0) begin : g_first
         assign upper_below = {USED_W{1'b0}};
-        assign all_below = {USED_W{1'b0}};
       end else begin : g_rest
-        assign upper_below = alloc_scan_upper[(port-1)*USED_W+:USED_W];
-        assign all_below = alloc_scan_all[(port-1)*USED_W+:USED_W];
+        assign upper_below = alloc_scan[(port-1)*USED_W+:USED_W];
       end
+      assign lower_below = alloc_scan[(NUM_PORTS+port-1)*USED_W+:USED_W];
 
-      assign ahead = alloc_at_or_after_ptr[port] ? upper_below :
-          used_add(alloc_upper_total, all_below);
+      assign ahead = alloc_ptr_mask[port] ? upper_below : lower_below;
       assign through = used_add(ahead, demand);
 
       assign alloc_last[port] = through != ahead && through == alloc_used;
@@ -240,6 +211,8 @@ module slb_sch_alloc (
       assign alloc_ptr_vote[port*PORT_W+:PORT_W] = !alloc_last[port] ? {PORT_W{1'b0}} :
           alloc_keeps[port] ? PORT_INDEX[PORT_W-1:0] : PORT_NEXT[PORT_W-1:0];
 
+      // the port stays busy when too few lanes remain for its whole candidate
+      assign free[port] = !(alloc_issuable[port] && (ahead[2] || alloc_two[port] && ahead[1]));
       assign issue_pkts[port*PKTS_W+:PKTS_W] = ahead[2] ? {PKTS_W{1'b0}} :
           alloc_keeps[port] ? PKTS_ONE : {demand[1], demand[0] && !demand[1]};
 
@@ -249,25 +222,31 @@ module slb_sch_alloc (
     end
   endgenerate
 
-  // grant pointer
-  reg [PORT_W-1:0] alloc_grant_ptr_next;
+  // The grant pointer A is kept as the mask of the ports at or after it, so
+  // the walk starts from a register and not from a decode of A. The votes
+  // are ORed as port numbers, because a vote as a mask is a prefix OR that
+  // synthesis builds as a chain.
+  reg [PORT_W-1:0] alloc_ptr_next;
+  reg [NUM_PORTS-1:0] alloc_ptr_mask_next;
   integer vote_index;
+  integer mask_index;
 
   always @(*) begin
-    alloc_grant_ptr_next = {PORT_W{1'b0}};
+    alloc_ptr_next = {PORT_W{1'b0}};
     for (vote_index = 0; vote_index < NUM_PORTS; vote_index = vote_index + 1) begin
-      alloc_grant_ptr_next = alloc_grant_ptr_next | alloc_ptr_vote[vote_index*PORT_W+:PORT_W];
+      alloc_ptr_next = alloc_ptr_next | alloc_ptr_vote[vote_index*PORT_W+:PORT_W];
     end
-    if (!alloc_used[0]) begin
-      alloc_grant_ptr_next = alloc_grant_ptr;
+    for (mask_index = 0; mask_index < NUM_PORTS; mask_index = mask_index + 1) begin
+      alloc_ptr_mask_next[mask_index] = alloc_used[0] ?
+          {1'b0, alloc_ptr_next} <= mask_index[PORT_W:0] : alloc_ptr_mask[mask_index];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_grant_ptr <= {PORT_W{1'b0}};
+      alloc_ptr_mask <= {NUM_PORTS{1'b1}};
     end else begin
-      alloc_grant_ptr <= alloc_grant_ptr_next;
+      alloc_ptr_mask <= alloc_ptr_mask_next;
     end
   end
 
@@ -292,7 +271,7 @@ module slb_sch_alloc (
               alloc_gnt_queue[lane_index*QUEUE_W+:QUEUE_W] |
               alloc_cand_queue[hit_index*QUEUE_W+:QUEUE_W];
           alloc_gnt_discard[lane_index] = alloc_gnt_discard[lane_index] |
-              alloc_discard_ok[hit_index];
+              cand_flush[hit_index];
         end
       end
     end
@@ -316,8 +295,8 @@ module slb_sch_alloc (
   assign rpt_queue_s1 = alloc_rpt_queue_s1;
   assign rpt_bytes_s1 = alloc_rpt_bytes_s1;
   assign rpt_discard_s1 = alloc_rpt_discard_s1;
-  assign issue_discard = alloc_discard_ok;
-  assign cancel = alloc_cancel;
+  assign issue_discard = cand_flush;
+  assign cancel = cand_valid & ~alloc_issuable;
   assign gnt_valid = alloc_gnt_valid_s2;
   assign gnt_queue = alloc_gnt_queue_s2;
   assign gnt_discard = alloc_gnt_discard_s2;

@@ -12,13 +12,18 @@ module slb_sch_port (
   q_rpt_corr,
   elig_s1,
   flush_s1,
+  egr_eligible,
+  egr_flush,
   port_conform,
   issue_pkts,
   issue_discard,
   cancel,
+  free,
   cand_valid,
   cand_tc,
   cand_pkts,
+  cand_elig,
+  cand_flush,
   pick_valid,
   pick_tc,
   pick_pkts,
@@ -64,15 +69,22 @@ module slb_sch_port (
   input wire [NUM_PRIOS-1:0] flush_s1;
   input wire port_conform;
 
+  // the port's slice of the top ports, for the candidate's own bits
+  input wire [NUM_PRIOS-1:0] egr_eligible;
+  input wire [NUM_PRIOS-1:0] egr_flush;
+
   // allocator outputs of this port
   input wire [PKTS_W-1:0] issue_pkts;
   input wire issue_discard;
   input wire cancel;
+  input wire free;
 
   // candidate register
   output wire cand_valid;
   output wire [PRIO_W-1:0] cand_tc;
   output wire [PKTS_W-1:0] cand_pkts;
+  output wire cand_elig;
+  output wire cand_flush;
 
   // candidate formed at this clock
   output wire pick_valid;
@@ -156,6 +168,8 @@ module slb_sch_port (
   reg port_cand_valid;
   reg [PRIO_W-1:0] port_cand_tc;
   reg [PKTS_W-1:0] port_cand_pkts;
+  reg port_cand_elig;
+  reg port_cand_flush;
   reg [PRIO_W-1:0] port_flush_ptr;
   reg [PRIO_W-1:0] port_dwrr_ptr;
 
@@ -229,34 +243,52 @@ module slb_sch_port (
   wire [PKTS_W-1:0] port_pick_pkts;
   wire [PRIO_W-1:0] port_flush_after;
 
-  assign port_pick_any = port_pick_hot != {NUM_PRIOS{1'b0}};
+  assign port_pick_any = port_has_flush || port_has_strict || port_has_credit ||
+      port_after_round != {NUM_PRIOS{1'b0}};
   assign port_pick_tc = class_of(port_pick_hot);
   assign port_pick_pkts = port_pick_two ? PKTS_TWO : PKTS_ONE;
   assign port_flush_after = class_of({port_flush_hot[NUM_PRIOS-2:0], port_flush_hot[NUM_PRIOS-1]});
 
-  // The allocator's issue is the late input of this unit. Everything above is
-  // formed from registers, and free only selects between prepared values.
-  wire port_free;
+  // Free comes late from the allocator's walk. Everything above is formed
+  // from registers, and free only selects between prepared values.
 
-  assign port_free = !port_cand_valid || cancel || issue_pkts == port_cand_pkts;
+  // bits of the candidate's queue for the next clock, by the class it will hold
+  wire [NUM_PRIOS-1:0] port_cand_hot;
+  wire port_pick_elig;
+  wire port_pick_flush;
+  wire port_kept_elig;
+  wire port_kept_flush;
+
+  assign port_pick_elig = (port_pick_hot & egr_eligible) != {NUM_PRIOS{1'b0}};
+  assign port_pick_flush = (port_pick_hot & egr_flush) != {NUM_PRIOS{1'b0}};
+  assign port_kept_elig = (port_cand_hot & egr_eligible) != {NUM_PRIOS{1'b0}};
+  assign port_kept_flush = (port_cand_hot & egr_flush) != {NUM_PRIOS{1'b0}};
 
   // candidate and pointer update
   reg port_cand_valid_next;
   reg [PRIO_W-1:0] port_cand_tc_next;
   reg [PKTS_W-1:0] port_cand_pkts_next;
+  reg port_cand_elig_next;
+  reg port_cand_flush_next;
   reg [PRIO_W-1:0] port_flush_ptr_next;
   reg [PRIO_W-1:0] port_dwrr_ptr_next;
 
+  // A port that is not free holds a valid candidate, so the kept bits need no
+  // valid term, and both bits are low whenever the candidate is invalid.
   always @(*) begin
     port_cand_valid_next = port_cand_valid;
     port_cand_tc_next = port_cand_tc;
     port_cand_pkts_next = port_cand_pkts - issue_pkts;
+    port_cand_elig_next = port_kept_elig;
+    port_cand_flush_next = port_kept_flush;
     port_flush_ptr_next = port_flush_ptr;
     port_dwrr_ptr_next = port_dwrr_ptr;
-    if (port_free) begin
+    if (free) begin
       port_cand_valid_next = port_pick_any;
       port_cand_tc_next = port_pick_tc;
       port_cand_pkts_next = port_pick_any ? port_pick_pkts : {PKTS_W{1'b0}};
+      port_cand_elig_next = port_pick_elig;
+      port_cand_flush_next = port_pick_flush;
       if (port_has_flush) begin
         port_flush_ptr_next = port_flush_after;
       end else if (!port_has_strict && port_pick_any) begin
@@ -270,12 +302,16 @@ module slb_sch_port (
       port_cand_valid <= 1'b0;
       port_cand_tc <= {PRIO_W{1'b0}};
       port_cand_pkts <= {PKTS_W{1'b0}};
+      port_cand_elig <= 1'b0;
+      port_cand_flush <= 1'b0;
       port_flush_ptr <= {PRIO_W{1'b0}};
       port_dwrr_ptr <= {PRIO_W{1'b0}};
     end else begin
       port_cand_valid <= port_cand_valid_next;
       port_cand_tc <= port_cand_tc_next;
       port_cand_pkts <= port_cand_pkts_next;
+      port_cand_elig <= port_cand_elig_next;
+      port_cand_flush <= port_cand_flush_next;
       port_flush_ptr <= port_flush_ptr_next;
       port_dwrr_ptr <= port_dwrr_ptr_next;
     end
@@ -288,7 +324,7 @@ module slb_sch_port (
   always @(*) begin
     port_cand_estimate = {EST_W{1'b0}};
     for (index = 0; index < NUM_PRIOS; index = index + 1) begin
-      if (port_cand_tc == index[PRIO_W-1:0]) begin
+      if (port_cand_hot[index]) begin
         port_cand_estimate = q_estimate[index*EST_W+:EST_W];
       end
     end
@@ -297,13 +333,16 @@ module slb_sch_port (
   generate
     for (prio = 0; prio < NUM_PRIOS; prio = prio + 1) begin : g_prio
       localparam [31:0] PRIO_INDEX = prio;
-      wire cand_here = port_cand_valid && port_cand_tc == PRIO_INDEX[PRIO_W-1:0];
+      wire cand_here = port_cand_valid && port_cand_hot[prio];
 
-      assign q_take[prio*PKTS_W+:PKTS_W] = (port_free && port_pick_hot[prio]) ?
-          port_pick_pkts : {PKTS_W{1'b0}};
+      assign port_cand_hot[prio] = port_cand_tc == PRIO_INDEX[PRIO_W-1:0];
+
+      // the picked class's own count bit, not the pick's, which ORs all classes
+      assign q_take[prio*PKTS_W+:PKTS_W] = {free && port_pick_hot[prio] && q_count_two[prio],
+          free && port_pick_hot[prio] && !q_count_two[prio]};
       assign q_return[prio*PKTS_W+:PKTS_W] = (cancel && cand_here) ?
           port_cand_pkts : {PKTS_W{1'b0}};
-      assign q_round[prio] = port_free && port_round_due && port_weighted[prio];
+      assign q_round[prio] = free && port_round_due && port_weighted[prio];
       assign q_issue_normal[prio*PKTS_W+:PKTS_W] = (cand_here && !issue_discard) ?
           issue_pkts : {PKTS_W{1'b0}};
       assign q_issue_discard[prio*PKTS_W+:PKTS_W] = (cand_here && issue_discard) ?
@@ -332,7 +371,9 @@ module slb_sch_port (
   assign cand_valid = port_cand_valid;
   assign cand_tc = port_cand_tc;
   assign cand_pkts = port_cand_pkts;
-  assign pick_valid = port_free && port_pick_any;
+  assign cand_elig = port_cand_elig;
+  assign cand_flush = port_cand_flush;
+  assign pick_valid = free && port_pick_any;
   assign pick_tc = port_pick_tc;
   assign pick_pkts = port_pick_pkts;
   assign pick_kind = port_pick_kind;

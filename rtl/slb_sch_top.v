@@ -94,12 +94,15 @@ module slb_sch_top (
   wire [NUM_PORTS*PKTS_W-1:0] alloc_issue_pkts;
   wire [NUM_PORTS-1:0] alloc_issue_discard;
   wire [NUM_PORTS-1:0] alloc_cancel;
+  wire [NUM_PORTS-1:0] alloc_free;
   wire alloc_err_rpt_zero;
 
   // candidates
   wire [NUM_PORTS-1:0] port_cand_valid;
   wire [NUM_PORTS*PRIO_W-1:0] port_cand_tc;
   wire [NUM_PORTS*PKTS_W-1:0] port_cand_pkts;
+  wire [NUM_PORTS-1:0] port_cand_elig;
+  wire [NUM_PORTS-1:0] port_cand_flush;
   wire [NUM_PORTS*PKTS_W-1:0] port_charge_pkts;
   wire [NUM_PORTS*EST_W-1:0] port_charge_bytes;
   wire [NUM_PORTS*NUM_LANES*CORR_W-1:0] port_corr;
@@ -201,6 +204,8 @@ module slb_sch_top (
     .cand_valid(port_cand_valid),
     .cand_tc(port_cand_tc),
     .cand_pkts(port_cand_pkts),
+    .cand_elig(port_cand_elig),
+    .cand_flush(port_cand_flush),
     .elig_s1(alloc_elig_s1),
     .flush_s1(alloc_flush_s1),
     .rpt_valid_s1(alloc_rpt_valid_s1),
@@ -210,6 +215,7 @@ module slb_sch_top (
     .issue_pkts(alloc_issue_pkts),
     .issue_discard(alloc_issue_discard),
     .cancel(alloc_cancel),
+    .free(alloc_free),
     .gnt_valid(gnt_valid),
     .gnt_queue(gnt_queue),
     .gnt_discard(gnt_discard),
@@ -238,13 +244,18 @@ module slb_sch_top (
         .q_rpt_corr(queue_rpt_corr[p*NUM_PRIOS*NUM_LANES*CORR_W+:NUM_PRIOS*NUM_LANES*CORR_W]),
         .elig_s1(alloc_elig_s1[p*NUM_PRIOS+:NUM_PRIOS]),
         .flush_s1(alloc_flush_s1[p*NUM_PRIOS+:NUM_PRIOS]),
+        .egr_eligible(egr_eligible[p*NUM_PRIOS+:NUM_PRIOS]),
+        .egr_flush(egr_flush[p*NUM_PRIOS+:NUM_PRIOS]),
         .port_conform(shaper_p_conform[p]),
         .issue_pkts(alloc_issue_pkts[p*PKTS_W+:PKTS_W]),
         .issue_discard(alloc_issue_discard[p]),
         .cancel(alloc_cancel[p]),
+        .free(alloc_free[p]),
         .cand_valid(port_cand_valid[p]),
         .cand_tc(port_cand_tc[p*PRIO_W+:PRIO_W]),
         .cand_pkts(port_cand_pkts[p*PKTS_W+:PKTS_W]),
+        .cand_elig(port_cand_elig[p]),
+        .cand_flush(port_cand_flush[p]),
         .pick_valid(port_pick_valid[p]),
         .pick_tc(port_pick_tc[p*PRIO_W+:PRIO_W]),
         .pick_pkts(port_pick_pkts[p*PKTS_W+:PKTS_W]),
