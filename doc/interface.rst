@@ -1764,9 +1764,15 @@ lost.
 Under these rules:
 
 * a packet enqueued at *c* into an empty ready queue of a port with no
-  candidate is granted at *c* + 3;
+  candidate is granted at *c* + 3, when the ports ahead of it in the walk at
+  *c* + 2 leave it a lane;
 * a single port can be granted two packets every clock, and three lanes are
   granted every clock while three or more ports hold issuable candidates;
+* a port whose ready queues are all DWRR queues holds a candidate in every
+  clock only while a round gives a queue enough credit for the estimates
+  charged since the last round, up to three (a split candidate and the next
+  one), so with a quantum below three estimates a port can miss a clock after
+  a split;
 * after a two-packet candidate is split over the last lane, its port comes
   first in the next clock, so two ports with two-packet candidates get 1.5
   grants a clock each;
