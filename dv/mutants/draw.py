@@ -1,16 +1,22 @@
-"""usage: python3 dv/mutants/draw.py COUNT [--seed WORD] [--units UNIT,...] [--test UNIT=TEST ...]
+"""usage: python3 dv/mutants/draw.py COUNT [--seed WORD] [--block engine|sch] [--units UNIT,...]
+                                  [--test UNIT=TEST ...] [--table PATH]
 
 The shuffle is fed by a stream derived from the seed, so a draw over the same
-RTL repeats exactly.
+RTL repeats exactly. A block's units are the modules that its top instantiates
+(rtl/slb_top.v for the engine, rtl/slb_sch_top.v for the scheduler), and the
+scheduler's are named sch_port, sch_queue and so on. --table appends to
+another copy of the table, for a trial draw.
 """
 import argparse
 import hashlib
 import os
 import re
 import subprocess
+import tempfile
 from pathlib import Path
 
 TABLE = Path("dv/mutants/table.tsv")
+TOPS = {"engine": Path("rtl/slb_top.v"), "sch": Path("rtl/slb_sch_top.v")}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "note"]
 TITLE = ("# deliberate test bugs, each applied to a copy of rtl/ by dv/mutants/run.sh; "
          "rows are appended by dv/mutants/draw.py and never rewritten")
@@ -44,13 +50,12 @@ LITERAL = re.compile(r"\b(\d+)'([bdh])([0-9a-fA-F_]+)\b")
 
 def shuffled(items, seed):
     """Shuffle with shuf, fed by a keyed stream so the order repeats."""
-    source = Path("build/mutants/random_source")
-    source.parent.mkdir(parents=True, exist_ok=True)
-    with open(source, "wb") as handle:
+    with tempfile.NamedTemporaryFile(prefix="random_source") as handle:
         for block in range(1 << 15):
             handle.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
-    result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items) + "\n",
-                            capture_output=True, text=True, check=True)
+        handle.flush()
+        result = subprocess.run(["shuf", f"--random-source={handle.name}"], input="\n".join(items) + "\n",
+                                capture_output=True, text=True, check=True)
     return result.stdout.split("\n")[:-1]
 
 
@@ -138,12 +143,15 @@ def candidates(text):
     return found
 
 
-def unit_files():
-    top = Path("rtl/slb_top.v").read_text()
+def unit_files(block):
+    top = TOPS[block].read_text()
     units = sorted(set(re.findall(r"^\s*(slb_\w+)\s*(?:#|u_)", top, re.M)), key=len, reverse=True)
+    # the scheduler's generic cells stay with the engine, which draws from them
+    if block == "sch":
+        units = [unit for unit in units if unit.startswith("slb_sch_")]
     files = []
     for path in sorted(Path("rtl").glob("slb_*.v")):
-        if path.name == "slb_top.v":
+        if path.name == TOPS[block].name:
             continue
         owner = next((u for u in units if path.stem == u or path.stem.startswith(u + "_")), None)
         if owner:
@@ -196,7 +204,11 @@ def main():
     parser.add_argument("--seed", default="slothbear-pfc")
     parser.add_argument("--units", default="", help="draw only from these units, comma separated")
     parser.add_argument("--test", action="append", default=[], help="UNIT=TEST")
+    parser.add_argument("--block", choices=sorted(TOPS), help="engine, or sch when every unit named is sch_*")
+    parser.add_argument("--table", type=Path, help="append to this copy of the table instead")
     args = parser.parse_args()
+    global TABLE
+    TABLE = args.table.resolve() if args.table else TABLE
     os.chdir(Path(__file__).resolve().parents[2])
     tests = dict(item.split("=", 1) for item in args.test)
 
@@ -208,7 +220,8 @@ def main():
 
     pool = {}
     only = set(filter(None, args.units.split(",")))
-    for unit, path in unit_files():
+    block = args.block or ("sch" if only and all(unit.startswith("sch_") for unit in only) else "engine")
+    for unit, path in unit_files(block):
         if only and unit not in only:
             continue
         lines = path.read_text().splitlines()
