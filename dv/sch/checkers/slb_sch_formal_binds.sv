@@ -1,0 +1,29 @@
+bind slb_sch_top slb_sch_formal_props #(
+  .NUM_PORTS(NUM_PORTS),
+  .NUM_PRIOS(NUM_PRIOS)
+) u_formal_props (
+  .clk(clk),
+  .rst_n(rst_n),
+  .ready(ready),
+  .enq_valid(enq_valid),
+  .enq_queue(enq_queue),
+  .egr_eligible(egr_eligible),
+  .egr_flush(egr_flush),
+  .gnt_valid(gnt_valid),
+  .gnt_queue(gnt_queue),
+  .gnt_discard(gnt_discard),
+  .rpt_valid(rpt_valid),
+  .rpt_queue(rpt_queue),
+  .issue_pkts(alloc_issue_pkts),
+  .pick_valid(port_pick_valid),
+  .pick_tc(port_pick_tc),
+  .q_take(port_q_take),
+  .q_return(port_q_return),
+  .q_cand_pkts(port_q_cand_pkts),
+  .q_count(queue_count),
+  .q_outstanding(queue_outstanding),
+  .q_deficit(queue_deficit),
+  .q_conform(shaper_q_conform),
+  .p_conform(shaper_p_conform),
+  .cfg_dwrr(cfg_dwrr)
+);
