@@ -8,6 +8,10 @@ A second review of the plan and the requirements added DR-13 to DR-18.
 A later change put the egress unit's release and credit-return lanes behind a
 register stage, so the eligibility vector reflects one clock less, and its
 review added DR-19 and DR-20, which replace the timing of DR-4.
+The plan of the egress scheduler was reviewed in the same way before its
+design work, which added DR-21 to DR-25.
+DR-21 is a fault of the engine's egress unit that the scheduler's review
+found, and its fix belongs to that unit.
 The table keeps each failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -177,3 +181,76 @@ that covers it.
      - Returns take one register more than releases, so a return lands one
        update after a consumption presented in the same clock.
      - ``egr_zero_latency_mac``
+   * - DR-21
+     - With a shared credit of 1,024 cells, a paused class holding 646 of
+       them and one class sending three 63-cell releases a clock, the
+       eligibility vector stays high at clocks 10 to 12 and the borrows reach
+       1,213 cells, 189 beyond the credit, because the sum of the borrows is
+       registered one clock after the update and that clock is not covered
+       by the threshold of 378. A single class borrowing past the credit was
+       never flagged, because its borrow was clamped at the credit.
+     - high
+     - The sum of the borrows is formed combinationally into the eligibility
+       output in the clock after the update, as the present shared term is,
+       borrows are not clamped at the credit, and the overrun compares the
+       unclamped sum. The change to the egress unit is not yet built.
+     - Not yet built. The planned egress tests hold the contract at 378 on
+       the shared credit with a paused class holding the rest and see no
+       overrun, then overrun the credit deliberately with one class and
+       with two, see it flagged and repaid to a healthy port, with design
+       and model agreeing in every clock.
+   * - DR-22
+     - Shapers and deficits charged at the report let a queue send two
+       packets every clock until its first report lands. With reports
+       3 clocks after the grant, 8 packets leave back to back at a burst of
+       1 byte, and at 1 Gb/s with 1,518-byte frames a measurement window is
+       off by -5.5 or +42 percent.
+     - high
+     - The queue's length estimate is charged at issue to the deficit and to
+       both buckets, and the report corrects the charge by the reported
+       bytes plus the overhead less the estimate. Rates are measured over at
+       least 2,000 packets.
+     - ``sch_shaper_rates`` (queue and port shapers at five rates with
+       random lengths and an estimate that differs from them, each within
+       1 percent), ``sch_shaper_burst_one`` (a burst of one packet and a
+       long report latency, at most the overshoot that the specification
+       states)
+   * - DR-23
+     - The grant pointer moved past a partly served port, so a flushing
+       port with two-packet discard candidates took two lanes every clock
+       and held a 400G neighbour to one grant a clock, 81 percent of its
+       line rate, for the whole flush.
+     - high
+     - After a partial issue the pointer stays on that port, which comes
+       first in the next clock.
+     - ``sch_two_port_flush`` (two ports in 2 x 400G, one flushing a
+       backlog and one sending 64-byte frames, each at 1.5 grants a clock
+       or more)
+   * - DR-24
+     - A DWRR round that took a clock of its own, with small quanta, capped
+       a port: one queue with a 64-byte quantum sent 0.55 frames a clock
+       against the 1.24 that 400G needs, and the reset quantum of 0 never
+       served, leaving the queue's PGs in XOFF.
+     - high
+     - The port picks in the round clock on the deficits after the round.
+       A quantum is at least 256 bytes, resets to 2,048, and is never 0.
+     - ``sch_dwrr_min_quantum`` (one DWRR queue at the minimum quantum on a
+       port shaped to 400G, 1.24 grants a clock or more at 64-byte frames),
+       ``sch_reset_values`` (every class served from the reset values)
+   * - DR-25
+     - The plan checked eligibility at the grant while the engine states
+       its contract at the release. With a queue manager latency of 4, a
+       pause landing under traffic let normal releases reach the engine
+       while its vector was low, and a disabled port sent normal releases
+       while flushing.
+     - high
+     - The scheduler's contract is stated at its grant, and its
+       specification states the credit thresholds, the releases that can
+       follow a pause or a flush and the longer pause response that the
+       eligibility lag and the queue manager's latency imply for the system.
+     - Every scheduler test checks each grant against the bits sampled for
+       it, in the scoreboard and in the bound checker
+       ``a_grant_allowed``, and ``sch_eligibility`` drops and raises the
+       bits around the pick and the issue. The figures for the system are
+       stated in the interface specification and are not checked by a test
+       of the scheduler.
