@@ -1,21 +1,29 @@
 #!/usr/bin/env bash
-# usage: controls.sh OUT [ID...]
-# Applies each row of formal/controls.tsv to its own copy of rtl/ and runs
-# the row's task of formal/slb_props.sby on it as a bounded check to the row's
-# depth, so that a failure is a trace from reset and not a failed induction
-# step. A step lemma runs through dprove.sh as in make formal, which has no
-# depth. A row is caught when the task ends in FAIL on the row's assertion; a
-# pass, another assertion, an error or a time-out is a miss. Exit 0 only when
-# every row is caught.
+# usage: controls.sh [-f SBY] [-t TABLE] OUT [ID...]
+# Applies each row of formal/controls.tsv (or TABLE) to its own copy of rtl/
+# and runs the row's task of formal/slb_props.sby (or SBY) on it as a bounded
+# check to the row's depth, so that a failure is a trace from reset and not a
+# failed induction step. A step lemma runs through dprove.sh as in make
+# formal, which has no depth. A row is caught when the task ends in FAIL on
+# the row's assertion; a pass, another assertion, an error or a time-out is a
+# miss. Exit 0 only when every row is caught.
 set -u
 cd "$(dirname "$0")/.." || exit 2
 root=$PWD
 . dv/mutants/locate.sh
 
+config=formal/slb_props.sby
+table=formal/controls.tsv
+while [ "${1:-}" = -f ] || [ "${1:-}" = -t ]; do
+  case "$1" in
+    -f) config=$2 ;;
+    -t) table=$2 ;;
+  esac
+  shift 2
+done
 out=${1:-build/formal/controls}
 shift
 only=("$@")
-table=formal/controls.tsv
 jobs=${FORMAL_JOBS:-2}
 mkdir -p "$out"
 
@@ -32,9 +40,9 @@ run_row() {
   ln -s "$root/dv" "$tree/dv"
   # no waveform, because writing it for the whole block takes longer than the proof
   mkdir -p "$tree/formal"
-  cp formal/*.sv formal/files.f formal/dprove.sh "$tree/formal/"
+  cp formal/*.sv formal/*.f formal/dprove.sh "$tree/formal/"
   sed -e 's/^\[options\]$/[options]\nvcd off/' -e "s/^$task: mode prove$/$task: mode bmc/" \
-    -e "s/^$task: depth .*/$task: depth $depth/" formal/slb_props.sby > "$tree/formal/slb_props.sby"
+    -e "s/^$task: depth .*/$task: depth $depth/" "$config" > "$tree/$config"
   local at
   at=$(locate "$file" "$line" "$old")
   case "$at" in
@@ -49,7 +57,7 @@ run_row() {
   fi
   case "$task" in
     *_step) (cd "$tree" && timeout 1800 formal/dprove.sh ../run "$task") > "$out/$id.log" 2>&1 ;;
-    *) (cd "$tree" && timeout 1800 sby -f formal/slb_props.sby -d ../run "$task") > "$out/$id.log" 2>&1 ;;
+    *) (cd "$tree" && timeout 1800 sby -f "$config" -d ../run "$task") > "$out/$id.log" 2>&1 ;;
   esac
   local verdict
   verdict=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$out/$id.log" | tail -n 1)

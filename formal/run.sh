@@ -1,16 +1,31 @@
 #!/usr/bin/env bash
-# usage: run.sh OUT [TASK...]
-# Runs the tasks of formal/slb_props.sby, FORMAL_JOBS at a time, each in
-# OUT/TASK. Exit 0 only when every task ends in PASS.
+# usage: run.sh [-f SBY] OUT [TASK...]
+# Runs the tasks of formal/slb_props.sby, or of the SymbiYosys file SBY,
+# FORMAL_JOBS at a time, each in OUT/TASK. Without TASK, SBY runs every task
+# of its [tasks] section. Exit 0 only when every task ends in PASS.
 set -u
 cd "$(dirname "$0")/.." || exit 2
 
+config=formal/slb_props.sby
+if [ "${1:-}" = -f ]; then
+  config=$2
+  shift 2
+fi
 out=${1:-build/formal}
 shift
 tasks=("$@")
-[ ${#tasks[@]} -gt 0 ] || tasks=(adm cons_step cons cons_sum rel pfctx egr rel_cover pfctx_cover egr_cover)
+if [ ${#tasks[@]} -eq 0 ]; then
+  if [ "$config" = formal/slb_props.sby ]; then
+    tasks=(adm cons_step cons cons_sum rel pfctx egr rel_cover pfctx_cover egr_cover)
+  else
+    mapfile -t tasks < <(sed -n '/^\[tasks\]/,/^\[/{/^[a-z_]/p}' "$config")
+  fi
+fi
+if [ ${#tasks[@]} -eq 0 ]; then
+  echo "formal: no task in $config"
+  exit 1
+fi
 jobs=${FORMAL_JOBS:-2}
-config=formal/slb_props.sby
 
 if ! command -v sby > /dev/null; then
   echo "formal: sby not found"
