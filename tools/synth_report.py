@@ -33,6 +33,7 @@ def figures(folder):
 def cells_by_module(folder):
     text = read(folder, "cells.txt")
     own = {}
+    registers = defaultdict(int)
     children = defaultdict(list)
     module = None
     in_subs = False
@@ -48,6 +49,10 @@ def cells_by_module(folder):
         if count:
             own[module] = (int(count.group(1)), float(count.group(2)) if count.group(2) != "-" else 0.0)
             continue
+        flop = re.match(r"^\s*(\d+)\s+\S+\s+(DFF|SDF)\w*$", line)
+        if flop and not in_subs:
+            registers[module] += int(flop.group(1))
+            continue
         if re.match(r"^\s*\d+\s+-\s+submodules$", line):
             in_subs = True
             continue
@@ -56,16 +61,18 @@ def cells_by_module(folder):
             children[module].append((int(sub.group(1)), sub.group(2)))
     if not own:
         fail("no module sections in cells.txt")
+    own = {name: (cells, area, registers[name]) for name, (cells, area) in own.items()}
     return own, children
 
 
 def total(module, own, children):
-    cells, area = own.get(module, (0, 0.0))
+    cells, area, flops = own.get(module, (0, 0.0, 0))
     for count, sub in children.get(module, []):
-        sub_cells, sub_area = total(sub, own, children)
+        sub_cells, sub_area, sub_flops = total(sub, own, children)
         cells += count * sub_cells
         area += count * sub_area
-    return cells, area
+        flops += count * sub_flops
+    return cells, area, flops
 
 
 def base(name):
@@ -81,7 +88,13 @@ def stage_of(name):
 
 
 def unit_of(name):
-    return name.split("/", 1)[0] if "/" in name else "(ports)"
+    # the instances of a generate loop form one unit, g_queue[5].u_queue -> g_queue.u_queue
+    return re.sub(r"\[[^\]]*\]", "", name.split("/", 1)[0]) if "/" in name else "(ports)"
+
+
+def module_of(name):
+    # copies of one module with other parameters, slb_sch_queue__1a2b3c4d or slb_sch_shaper$12
+    return re.sub(r"(__[0-9a-f]{8})?(\$\d+)?$", "", name)
 
 
 def main():
@@ -108,12 +121,19 @@ def main():
     own, children = cells_by_module(folder)
     tops = [m for m in own if not any(m == s for subs in children.values() for _, s in subs)]
     print("\ncells by unit")
-    print(f"  {'module':<28} {'cells':>9} {'area um2':>10}")
+    print(f"  {'module':<28} {'cells':>9} {'registers':>10} {'area um2':>10}")
     for top in tops:
-        print(f"  {top + ' (own)':<28} {own[top][0]:>9} {own[top][1]:>10.1f}")
-        for count, sub in sorted(children.get(top, []), key=lambda item: item[1]):
-            cells, area = total(sub, own, children)
-            print(f"  {sub + (f' x{count}' if count > 1 else ''):<28} {count * cells:>9} {count * area:>10.1f}")
+        print(f"  {top + ' (own)':<28} {own[top][0]:>9} {own[top][2]:>10} {own[top][1]:>10.1f}")
+        units = defaultdict(lambda: [0, 0, 0.0, 0])
+        for count, sub in children.get(top, []):
+            cells, area, flops = total(sub, own, children)
+            unit = units[module_of(sub)]
+            unit[0] += count
+            unit[1] += count * cells
+            unit[2] += count * area
+            unit[3] += count * flops
+        for name, (count, cells, area, flops) in sorted(units.items()):
+            print(f"  {name + (f' x{count}' if count > 1 else ''):<28} {cells:>9} {flops:>10} {area:>10.1f}")
 
     groups = defaultdict(dict)
     failing = defaultdict(int)
