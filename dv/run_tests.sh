@@ -7,9 +7,12 @@
 # SIMS=verilator runs Verilator alone, for coverage; CI runs both.
 # A size is PORTSxPRIOS, 16x8 when not given. SIZE set with no test name runs
 # only the rows of the list at that size.
+# TEST_LIST, TEST_OUT and TEST_BLOCK choose the block: its list, its result
+# folder and the name that heads its summary line ("sch: 9 passed, 0 failed").
 set -u
 
 list=${TEST_LIST:-dv/tests.list}
+block=${TEST_BLOCK:-engine}
 out=${TEST_OUT:-build/tests}
 jobs=${JOBS:-2}
 limit=${TEST_TIMEOUT:-3600}
@@ -18,7 +21,7 @@ case "$sims" in
   both) sim_names=(verilator "$SIM2_NAME") ;;
   second) sim_names=("$SIM2_NAME") ;;
   verilator) sim_names=(verilator) ;;
-  *) echo "run_tests: SIMS is both, second or verilator, not $sims"; echo "0 passed, 1 failed"; exit 1 ;;
+  *) echo "run_tests: SIMS is both, second or verilator, not $sims"; echo "$block: 0 passed, 1 failed"; exit 1 ;;
 esac
 full_size=16x8
 mkdir -p "$out"
@@ -48,7 +51,7 @@ export full_size
 want_size=${SIZE:-}
 if [ -n "$want_size" ] && ! size_ok "$want_size"; then
   echo "run_tests: SIZE is PORTSxPRIOS with 1 to 16 ports and 1 to 8 priorities, not $want_size"
-  echo "0 passed, 1 failed"
+  echo "$block: 0 passed, 1 failed"
   exit 1
 fi
 
@@ -66,7 +69,7 @@ if [ $# -ge 1 ]; then
 else
   if [ ! -f "$list" ]; then
     echo "run_tests: $list is missing"
-    echo "0 passed, 1 failed"
+    echo "$block: 0 passed, 1 failed"
     exit 1
   fi
   while read -r name seed third fourth extra; do
@@ -84,7 +87,7 @@ else
     if [ -z "${seed:-}" ] || ! [[ "$seed" =~ ^[0-9]+$ ]] || ! size_ok "$size" ||
        { [ -n "$flag" ] && [ "$flag" != xfail ]; } || [ -n "$more" ]; then
       echo "run_tests: cannot parse line of $list: $name ${seed:-} ${third:-} ${fourth:-} ${extra:-}"
-      echo "0 passed, 1 failed"
+      echo "$block: 0 passed, 1 failed"
       exit 1
     fi
     [ -z "$want_size" ] || [ "$size" = "$want_size" ] || continue
@@ -93,7 +96,7 @@ else
 fi
 if [ ${#rows[@]} -eq 0 ]; then
   echo "run_tests: no test selected"
-  echo "0 passed, 1 failed"
+  echo "$block: 0 passed, 1 failed"
   exit 1
 fi
 
@@ -231,5 +234,5 @@ for row in "${rows[@]}"; do
   done
 done
 [ $known -eq 0 ] || echo "$known known failures (xfail), not counted as failed"
-echo "$passed passed, $failed failed"
+echo "$block: $passed passed, $failed failed"
 [ $failed -eq 0 ]

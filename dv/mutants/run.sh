@@ -2,7 +2,9 @@
 # usage: run.sh ID...      run these rows of dv/mutants/table.tsv
 #        run.sh --listed   run the rows of the units in dv/mutants/units.txt
 # MUTANT_BUILD checks that a copy compiles and MUTANT_RUN runs one test in it,
-# reading TEST and SEED (both from the Makefile).
+# reading TEST and SEED (both from the Makefile). MUTANT_BLOCK names the block
+# whose testbench they build, engine or sch, and TEST_LIST gives its seeds.
+# Rows of units named sch_* are the scheduler's, the others the engine's.
 set -u
 cd "$(dirname "$0")/../.." || exit 2
 root=$PWD
@@ -13,6 +15,8 @@ out=${MUTANT_OUT:-build/mutants}
 limit=${MUTANT_TIMEOUT:-1200}
 build_limit=${MUTANT_BUILD_TIMEOUT:-600}
 jobs=${JOBS:-2}
+block=${MUTANT_BLOCK:-engine}
+test_list=${TEST_LIST:-dv/tests.list}
 
 for var in MUTANT_BUILD MUTANT_RUN; do
   if [ -z "${!var:-}" ]; then
@@ -27,6 +31,10 @@ fi
 
 field() {
   awk -F'\t' -v id="$1" -v col="$2" '$1 == id { print $col; exit }' "$table"
+}
+
+block_of() {
+  case "$1" in sch_*) echo sch ;; *) echo engine ;; esac
 }
 
 . dv/mutants/locate.sh
@@ -63,7 +71,7 @@ run_test() {
 
 seed_of() {
   local seed
-  seed=$(awk -v t="$1" '$1 == t { print $2; exit }' dv/tests.list 2>/dev/null)
+  seed=$(awk -v t="$1" '$1 == t { print $2; exit }' "$test_list" 2>/dev/null)
   echo "${seed:-1}"
 }
 
@@ -79,6 +87,9 @@ run_one() {
 
   if [ -z "$file" ]; then
     result "no such row"; return
+  fi
+  if [ "$(block_of "$(field "$id" 2)")" != "$block" ]; then
+    result "row of the other block, run it alone"; return
   fi
   if [ -z "$test" ] || [ "$test" = "-" ]; then
     result "no catching test"; return
@@ -128,8 +139,8 @@ ref_test() {
     echo fail > "$out/ref/$1.result"
   fi
 }
-export -f run_one field locate apply_row make_copy build_copy run_test seed_of ref_test
-export root table out limit build_limit MUTANT_BUILD MUTANT_RUN
+export -f run_one field locate apply_row make_copy build_copy run_test seed_of ref_test block_of
+export root table out limit build_limit block test_list MUTANT_BUILD MUTANT_RUN
 
 if [ "${1:-}" = "--listed" ]; then
   if [ ! -f "$units" ]; then
@@ -137,8 +148,9 @@ if [ "${1:-}" = "--listed" ]; then
     exit 1
   fi
   listed=$(grep -v '^#' "$units" | tr -s ' \t' '\n\n' | grep -v '^$' || true)
+  listed=$(for unit in $listed; do [ "$(block_of "$unit")" = "$block" ] && echo "$unit"; done)
   if [ -z "$listed" ]; then
-    echo "mutants: no unit listed in $units, no row run"
+    echo "mutants: no $block unit listed in $units, no row run"
     exit 0
   fi
   ids=()
@@ -167,7 +179,8 @@ if ! build_copy "$out/ref"; then
   tail -n 20 "$out/ref/build.log"
   exit 1
 fi
-for id in "${ids[@]}"; do field "$id" 7; done | grep -v '^-\?$' | sort -u \
+for id in "${ids[@]}"; do [ "$(block_of "$(field "$id" 2)")" != "$block" ] || field "$id" 7; done \
+  | grep -v '^-\?$' | sort -u \
   | xargs -r -P "$jobs" -n 1 bash -c 'ref_test "$0"'
 
 # a waived row with an equivalence harness is proved by make mutant-equiv and
