@@ -33,5 +33,6 @@ dv/sch/tests/slb_sch_apb_map_test.sv
 dv/sch/tests/slb_sch_stats_test.sv
 dv/sch/tests/slb_sch_config_traffic_test.sv
 dv/sch/tests/slb_sch_reset_traffic_test.sv
+-f dv/sch/tests/corner.f
 dv/sch/tests/slb_sch_test_select.sv
 dv/sch/slb_sch_tb.sv

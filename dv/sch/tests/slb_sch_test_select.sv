@@ -35,5 +35,8 @@ function automatic slb_sch_base_test slb_sch_select_test(string name, slb_sch_en
     end
     default: test = slb_sch_select_budget_test(name, env, seed);
   endcase
+  if (test == null) begin
+    test = slb_sch_select_corner_test(name, env, seed);
+  end
   return test;
 endfunction
