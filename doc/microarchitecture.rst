@@ -1137,3 +1137,566 @@ Each queue compares n with WD_LIMIT - 1, which is formed once for all
 queues, with WD_LIMIT = 0 treated as a storm at every tick while stalled.
 Pause comes from ``pfcrx_paused`` and the depth from ``cnt_q_depth``, both
 for the same clock, so ``recover`` and the stall test need no alignment.
+
+Egress scheduler
+----------------
+
+The scheduler (``slb_sch_top``) is built from five units that exchange the
+buses listed at the end of its interface chapter.
+Its widths, encodings and register offsets come from
+``rtl/slb_sch_defs.vh``, which every scheduler module includes after its
+``NUM_PORTS`` and ``NUM_PRIOS`` parameters.
+It shares only the reset synchronizer (``slb_rst_sync``) and one adder
+(``slb_prefix_add``) with the engine.
+All state is in flops, because every queue's count, deficit and bucket is
+read by its port's pick in every clock.
+
+.. list-table:: Scheduler units
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - job
+   * - ``slb_sch_alloc``
+     - 1
+     - input stage of the eligibility, flush and report lanes, the walk that
+       gives the three grant lanes to the ports' candidates, the grant
+       pointer and the grant lane registers
+   * - ``slb_sch_port``
+     - one per port
+     - the candidate register with its eligibility and flush bits, the flush
+       and DWRR pointers, and the pick with the DWRR round
+   * - ``slb_sch_queue``
+     - one per queue
+     - count, outstanding count and deficit, the enqueue lanes and the
+       acceptance and correction of the report lanes
+   * - ``slb_sch_shaper``
+     - one per queue and one per port
+     - one token bucket
+   * - ``slb_sch_csr``
+     - 1
+     - APB4 slave, settings, statistics (``slb_sch_csr_stat``), the read
+       multiplexer (``slb_sch_csr_read``) and the interrupt causes
+   * - ``slb_sch_top``
+     - 1
+     - wiring, the reset synchronizer and ``ready``
+
+Pipeline timing
+~~~~~~~~~~~~~~~
+
+The block has one scheduling clock between two register stages.
+S1 holds what was presented in the clock before: the eligibility and flush
+vectors and the report lanes.
+In the scheduling clock, every port picks from the registered queue state
+and the S1 bits, the allocator walks the candidates, and every count,
+deficit, bucket, candidate and pointer is updated at its end.
+S2 holds the grant lanes.
+An enqueue enters a count at the end of the clock in which it is presented,
+so a packet enqueued at *c* is picked at *c* + 1, issued at *c* + 2 and on
+the grant lanes at *c* + 3.
+
+Two loops close in the scheduling clock.
+The pick loop runs from the queue and shaper registers through the ready
+vectors and the pick to the candidate register and the count.
+The allocator loop runs from the candidate registers through the walk to the
+free signal of each port, and from there into the candidate register, the
+count, the deficit and both buckets.
+The queue and shaper units therefore add the terms that the walk decides
+(``take``, ``round``, ``issue_normal``, the charges) last.
+
+
+slb_sch_port
+~~~~~~~~~~~~
+
+``slb_sch_port`` holds one port's candidate and its two pointers, and picks
+the next candidate.
+The pick is formed every clock from registers alone: the queue flags of the
+queue unit, the sampled eligibility and flush bits of the input stage and the
+conform flags of the shapers.
+Whether the port is free is the one input that depends on the allocator's
+walk, and it only selects between values that are already formed, so the
+pick and the round add nothing to the allocator loop.
+
+From the flags the unit forms five vectors over the port's classes: ready,
+flushable, ready strict-priority, ready DWRR in credit and ready DWRR with
+credit after a round.
+Each step of the pick order has its own one-hot choice, found beside the
+others: the first flushable class at or after F, the highest ready
+strict-priority class, the first in-credit class at or after W and the first
+class with credit after a round at or after W.
+A first-at-or-after choice masks the requests below the pointer, finds the
+lowest set bit of the masked vector and of the whole vector, and keeps the
+masked result when it is not empty.
+Every bit of a lowest-bit search is its own reduction over the bits below it,
+so the search is two gate levels deep and has no chain through the classes.
+A priority select over the four steps then gives the picked class, its kind
+and whether it takes two packets.
+Whether the port picks at all is the OR of the step flags and of the
+after-round vector, so it does not wait for the select.
+The step flags also give the round condition, which holds when no queue is
+flushable, no strict-priority queue is ready, no DWRR queue is in credit and
+some DWRR queue is ready.
+
+The port is free when its candidate is invalid or cancelled, or when it is
+issued in full, and the allocator gives this as ``free``.
+A free port loads the pick into the candidate register and moves F after a
+flush pick and W to the picked class after a DWRR pick.
+A port that is not free keeps its candidate, less the packets issued, which
+leaves one packet after a split.
+``q_take`` and ``q_round`` are the prepared per-class values ANDed with free,
+so the queue unit receives them one gate after free.
+Each class forms its ``q_take`` from its own one-hot pick bit and its own
+``q_count_two`` bit rather than from the picked packet count, whose OR over
+the classes would load the path.
+``q_round`` is the round condition and the class's ready DWRR bit, both
+formed from registers.
+
+The port also keeps the eligibility and flush bits of its candidate's queue
+(``cand_elig`` and ``cand_flush``), so the allocator needs no mux by
+``cand_tc``.
+They are loaded at the same edge as the candidate, from the raw
+``egr_eligible`` and ``egr_flush`` slice of the port, selected by the class
+that the candidate register will hold: the pick's one-hot when the port is
+free and the candidate's own decoded class otherwise.
+The raw inputs at *c* - 1 are the sampled bits at *c*, so the two registers
+equal e\ :sub:`q`\ (c) and f\ :sub:`q`\ (c) of the candidate's queue.
+A port that is not free holds a valid candidate, and a free port with no
+pick selects nothing, so both bits are low whenever the candidate is invalid.
+
+The other outputs decode the candidate register.
+``q_return`` is the candidate's packets on its class when ``cancel`` is high,
+and ``q_issue_normal`` and ``q_issue_discard`` are ``issue_pkts`` on the
+candidate's class, split by ``issue_discard``.
+``port_charge_bytes`` is the estimate of the candidate's class, selected by
+the candidate register and valid whenever ``port_charge_pkts`` is nonzero.
+``port_corr`` is, per lane, the OR of the corrections of the port's queues,
+because a report lane names one queue and every other queue drives zero on
+it.
+``pick_tc``, ``pick_pkts`` and ``pick_kind`` show the prepared pick in every
+clock and are meaningful only while ``pick_valid`` is high.
+
+.. list-table:: slb_sch_port registers
+   :header-rows: 1
+
+   * - register
+     - width
+     - reset
+     - holds
+   * - ``port_cand_valid``
+     - 1
+     - 0
+     - v\ :sub:`p`
+   * - ``port_cand_tc``
+     - PRIO_W
+     - 0
+     - t\ :sub:`p`
+   * - ``port_cand_pkts``
+     - 2
+     - 0
+     - n\ :sub:`p`, zero while the candidate is invalid
+   * - ``port_cand_elig``, ``port_cand_flush``
+     - 1 each
+     - 0
+     - e\ :sub:`q`\ (c) and f\ :sub:`q`\ (c) of the candidate's queue, zero
+       while the candidate is invalid
+   * - ``port_flush_ptr``
+     - PRIO_W
+     - 0
+     - F\ :sub:`p`
+   * - ``port_dwrr_ptr``
+     - PRIO_W
+     - 0
+     - W\ :sub:`p`
+
+slb_sch_alloc
+~~~~~~~~~~~~~
+
+``slb_sch_alloc`` holds the block's input stage, the grant pointer A and the
+grant lane registers, and issues the candidates of every port.
+The input stage registers ``egr_eligible`` and ``egr_flush`` as they are
+presented, and the report lanes with their valid bits gated by ``ready``.
+``err_rpt_zero`` is formed from the registered report lanes, for lanes on a
+queue below NUM_QUEUES.
+
+Each port's candidate is checked against ``cand_elig`` and ``cand_flush``
+of its port, which are registers of the port and low while the candidate is
+invalid.
+A candidate whose flush bit is set is issuable as discards, one whose flush
+bit is clear and eligibility bit set is issuable as normal grants, and any
+other valid candidate is cancelled.
+The checks depend only on registers, and ``cancel`` and ``issue_discard``
+leave the unit straight from them.
+The sampled vectors ``elig_s1`` and ``flush_s1`` are used only by the ports'
+picks and by the bound checkers.
+``cand_tc`` is used only for the queue number of the grant lanes.
+
+The walk gives each port the number of lanes taken by the ports ahead of it
+in the order from A.
+A port's demand is its packet count when it is issuable and zero otherwise.
+Lane counts are 3-bit thermometers (bit *k* set for more than *k* lanes)
+that saturate at three lanes, so the sum of two counts is one complex gate
+per bit and the sum is associative.
+One Kogge-Stone prefix of these sums runs over a sequence of twice
+NUM_PORTS entries: the demands of the ports at or after A in index order,
+zero for the others, followed by the demands of the ports below A, zero for
+the others.
+A port at or after A takes the prefix at the entry before its own in the
+first half, and a port below A the prefix at the entry before its own in
+the second half, which already holds every port from A to the last.
+The walk therefore needs no rotation and no total of the upper ports that
+fans out to every port, and its depth is five prefix levels at 16 ports.
+The prefix at the last entry is the number of lanes used in the clock.
+The lanes through a port are its lanes ahead plus its demand.
+
+From the counts ahead of and through each port follow its issue and the
+grant lanes:
+
+* ``free`` is low only for an issuable candidate that finds three lanes
+  ahead, or two lanes ahead with two packets, one gate after the count;
+* ``issue_pkts`` is zero with three lanes ahead, one when a two-packet
+  candidate finds two lanes ahead (a split), and the demand otherwise;
+* lane *k* belongs to the port whose count ahead is at most *k* and whose
+  count through is above *k*, which is one AND of two thermometer bits;
+* the grant queue of a lane is the OR over the ports of the candidate's
+  queue number ANDed with that lane bit, and likewise the discard bit, so an
+  empty lane registers zero.
+
+The last port that got a lane is the one whose count through changed and
+equals the total of the clock.
+A moves to that port when it split its candidate and to the next port,
+wrapping, when it did not, and stays when no lane was used.
+Each port votes its next pointer value when it is the last, and the votes are
+ORed, because exactly one port is last.
+A is kept as a mask of the ports at or after it (``alloc_ptr_mask``), so
+that the walk starts from a register and not from a decode of A.
+The votes are ORed as port numbers and the mask is formed from the result
+by a compare per bit, because a vote as a mask is a prefix OR that
+synthesis builds as a chain.
+Bit NUM_PORTS - 1 of the mask is always set.
+
+.. list-table:: slb_sch_alloc registers
+   :header-rows: 1
+
+   * - register
+     - width
+     - reset
+     - holds
+   * - ``alloc_elig_s1``, ``alloc_flush_s1``
+     - NUM_QUEUES each
+     - 0
+     - e\ :sub:`q`\ (c) and f\ :sub:`q`\ (c)
+   * - ``alloc_rpt_valid_s1``
+     - 3
+     - 0
+     - report lanes presented with ``ready`` high
+   * - ``alloc_rpt_queue_s1``, ``alloc_rpt_bytes_s1``, ``alloc_rpt_discard_s1``
+     - 3 x QUEUE_W, 3 x 14, 3
+     - 0
+     - fields of the report lanes
+   * - ``alloc_ptr_mask``
+     - NUM_PORTS
+     - all ones
+     - bit *i* set when *i* >= A
+   * - ``alloc_gnt_valid_s2``, ``alloc_gnt_queue_s2``, ``alloc_gnt_discard_s2``
+     - 3, 3 x QUEUE_W, 3
+     - 0
+     - grant lanes, filled from lane 0
+
+Loop timing
+^^^^^^^^^^^
+
+Two loops close in one clock.
+The pick loop runs from the queue and shaper registers through the ready
+vectors and the pick to the candidate register and ``q_take``.
+The allocator loop runs from the candidate registers and their
+eligibility and flush bits through the walk to ``free`` and ``issue_pkts``,
+and from there to the candidate register, ``q_take``, ``q_round`` and the
+charges.
+In the second loop the queue and shaper units receive ``q_take``,
+``q_round``, ``q_issue_normal`` and ``port_charge_pkts`` late, and their
+count, deficit and bucket sums take these terms last.
+
+.. list-table:: Synthesis at 16 x 8, slow corner, 2,083 ps, ideal clock
+   :header-rows: 1
+
+   * - run
+     - cells
+     - worst slack
+     - worst path
+   * - ``slb_sch_port`` alone
+     - 580
+     - +228 ps
+     - ``q_out_ok`` through the pick to ``q_take``
+   * - ``slb_sch_alloc`` alone
+     - 1,821
+     - +315 ps
+     - ``cand_flush`` through the walk to ``alloc_ptr_mask``
+   * - ``slb_sch_alloc`` alone, ports
+     - 
+     - +416 ps
+     - ``cand_flush`` through the walk to ``free``
+   * - whole block, allocator loop
+     - 793 and 16 x 102
+     - -11 ps
+     - ``alloc_ptr_mask`` through the walk to a queue bucket
+
+The unit rows come from ``make synth BLOCK=sch UNIT=slb_sch_port`` and
+``make synth BLOCK=sch UNIT=slb_sch_alloc``, and the last from
+``make synth BLOCK=sch``, whose cell counts are those of the allocator and
+of each port after optimization across the unit borders.
+A unit alone is timed with the port budgets of the block's constraints, 20
+percent of the clock at each input and output.
+The report's estimate of the layout leaves ``slb_sch_alloc`` 328 ps on the
+path from ``cand_flush`` to ``free`` and ``slb_sch_port`` 174 ps on the path
+from ``port_conform`` to ``q_take``.
+In the whole block the allocator loop still misses by 11 ps before repair,
+at a queue bucket, and the block's worst paths (down to -188 ps) are the
+report, enqueue and setting paths inside the queue and shaper units.
+
+slb_sch_queue
+~~~~~~~~~~~~~
+
+``slb_sch_queue`` holds the state of one queue and forms its updates in the
+clock that the rules give, with no stage of its own.
+The top places one instance per queue, with ``QUEUE_INDEX`` set to the queue
+number, and every instance sees all enqueue and report lanes.
+A lane is on the queue when its queue field equals ``QUEUE_INDEX``, so a lane
+whose index is not below ``NUM_QUEUES`` matches no instance.
+Enqueue lanes count only while ``ready`` is high, and the report lanes arrive
+already qualified by ``ready`` from the input stage of ``slb_sch_alloc``.
+
+.. list-table:: slb_sch_queue registers
+   :header-rows: 1
+
+   * - register
+     - width
+     - reset
+     - contents
+   * - ``queue_count``
+     - COUNT_W (16)
+     - 0
+     - N\ :sub:`q`, packets neither in a candidate nor granted
+   * - ``queue_outstanding``
+     - OUT_W (7)
+     - 0
+     - O\ :sub:`q`, grants not yet answered by an accepted report
+   * - ``queue_deficit``
+     - DEFICIT_W (24), two's complement
+     - 0
+     - D\ :sub:`q`
+
+The count takes the enqueues on the queue, ``give_back`` and ``take`` in one
+16-bit sum that wraps.
+The change is at most +5, so the overflow is found from the low three bits of
+the count, their sum with the change, and whether the upper 13 bits are all
+ones.
+That test does not wait for the full sum, and it selects 65,535 and raises
+``err_enq_full``.
+Packets returned by a cancel count as well, so a return that would carry the
+count past 65,535 is also an overflow event.
+
+Report lanes are accepted by a flat test.
+Lane *l* is accepted when it is on the queue and the number of lower lanes on
+the queue is below O\ :sub:`q`, which equals the lane-order rule because the
+accepted lanes are always the first O\ :sub:`q` hits.
+The three compares (O\ :sub:`q` above 0, 1 and 2) come from the register.
+``err_rpt_unexpected`` is the OR of the lanes that are on the queue but not
+accepted.
+An accepted lane with ``rpt_discard_s1`` low is a normal report.
+Its ``rpt_corr`` field is bytes plus overhead less the estimate, in 16 bits,
+and every other lane's field is zero.
+``stat_bytes`` is the sum of the bytes of the normal reports.
+
+The deficit update is one expression:
+
+   D + r x quantum + k x estimate - m x estimate - k x overhead - b0 - b1 - b2
+
+Here r is ``round``, m is ``issue_normal``, k is the number of normal
+reports, and b\ :sub:`i` are the bytes of the normal reports, zero on other
+lanes.
+The sum is exact in 25 bits.
+It is not formed from ``rpt_corr``, because synthesis ends an adder tree at
+every sum that another unit reads, and the corrections would then be a second
+carry chain in front of the update.
+Written this way, synthesis builds one adder tree for the whole update and
+places the late ``round`` and ``issue_normal`` terms by their arrival.
+The result saturates when bits 24 and 23 differ.
+The next value is zero when ``cfg_dwrr`` is low, min(D, 0) when the queue is
+idle (count, outstanding count and ``cand_pkts`` all zero), and the saturated
+sum otherwise.
+An idle queue can have no round, grant or accepted report in the same clock,
+so the idle value drops no term.
+
+The flags read only the registers and the settings.
+``count_nz`` and ``count_two`` are ORs of the count bits, ``out_ok`` is the
+top bit of O\ :sub:`q` clear (OUT_LIMIT is 64), ``in_credit`` is D above
+zero, and ``credit_after_round`` compares D + quantum with zero in 25 bits.
+
+slb_sch_shaper
+~~~~~~~~~~~~~~
+
+``slb_sch_shaper`` is one token bucket.
+The top places one per queue, charged by the queue's own grants and
+corrections, and one per port, charged by the port's normal grants
+(``port_charge_pkts`` and ``port_charge_bytes``) and its lanes of
+``port_corr``.
+
+.. list-table:: slb_sch_shaper register
+   :header-rows: 1
+
+   * - register
+     - width
+     - reset
+     - contents
+   * - ``shaper_bucket``
+     - BUCKET_W (38), two's complement, 16 fraction bits
+     - BURST_RESET x 2\ :sup:`16`
+     - the bucket
+
+The refill and the charges are added in two parts.
+The 16 fraction bits take the fraction of the rate alone, because grants and
+corrections are whole bytes.
+The 22 whole-byte bits take the whole part of the rate, the carry out of the
+fraction, ``charge_pkts`` x ``charge_bytes`` and the three corrections, in a
+23-bit sum that is exact.
+The result is capped at BURST x 2\ :sup:`16` when the whole part exceeds
+BURST, or equals it with a fraction that is not zero.
+The fraction is tested for zero from the operands, without its carries: a sum
+of two words is zero when every bit of a ^ b equals a | b of the bit below
+(bit 0 compares with zero).
+With that test the cap compare waits only for the whole-byte sum.
+The floor is taken when the top two bits of the 23-bit sum are 10 (below
+-2\ :sup:`21` bytes), and the bucket is then -2\ :sup:`37`.
+A disabled shaper loads BURST x 2\ :sup:`16`, so it is full in every clock
+after a clock in which it was disabled.
+
+``conform`` is high when ``cfg_enable`` is low or the whole 38-bit bucket is
+above zero, so a bucket of a fraction of a byte conforms while Q_BUCKET and
+PORT_BUCKET read zero.
+
+slb_sch_csr
+~~~~~~~~~~~
+
+``slb_sch_csr`` is the scheduler's APB4 slave.
+It holds every setting, the three statistics of each queue and the interrupt
+causes, and reads the state of the other units for the read-only views.
+The ``cfg_*`` outputs are the register flops themselves, so a write that
+completes at *w* is seen by the other units from *w* + 1.
+The read multiplexer is in ``slb_sch_csr_read`` and one statistic with its
+write port is ``slb_sch_csr_stat``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``slb_sch_csr``
+     - address decode, transfer flops, OVERHEAD, INT_STATUS, INT_ENABLE, the
+       per-port and per-queue settings, write enables, the 384 statistics
+   * - ``slb_sch_csr_read``
+     - one-hot AND-OR select of every port and queue field, word select,
+       and the adder that completes a statistic read
+   * - ``slb_sch_csr_stat``
+     - one 32-bit statistic, its held events and its byte write port
+
+An APB transfer takes three clocks at the slave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - work
+   * - setup
+     - decode ``paddr`` and register the decode: a one-hot word of the
+       global registers, block selects, one-hot port and queue indexes, the
+       word within the port or queue and the statistic kind
+   * - first access
+     - select the read word from the registered decode and register it
+       with ``pslverr``; for a write, merge the written bytes of a setting
+       with the value read and register the merged word and the strobes
+   * - completing
+     - ``pready`` high; settings load whole fields from the merged word,
+       statistics merge their bytes, INT_STATUS clears and STAT_CLEAR take
+       effect at the edge that ends the clock
+   * - next
+     - the new value is on ``cfg_*`` and is used by the rules
+
+The decode flops load at every edge, so in the first access clock they hold
+the decode of the setup clock, where APB already presents the address, and
+in the completing clock they still hold it.
+No path runs from ``paddr`` through the read multiplexer.
+The slave therefore relies on the setup phase that APB requires: an access
+phase must follow a clock with the same address on ``paddr``.
+A transfer held through a reset meets this, because ``ready`` rises at least
+one clock after the synchronized reset is released.
+A transfer starts only while ``ready`` is high, and ``pready`` is gated with
+``ready``.
+The write enables start at the transfer flops alone, because ``ready`` falls
+only with the reset, which clears them.
+
+The read multiplexer selects each field over the 128 queues (or 16 ports)
+with the registered one-hot index, and then the word by its registered code,
+so 11 queue fields, 4 port fields and the global words meet in one AND-OR
+behind flops.
+PORT_BUCKET and Q_BUCKET take bits 37:16 of the bucket and Q_DEFICIT the
+whole deficit, sign-extended to 32 bits.
+A write to a setting loads whole fields because the first access clock has
+already merged its bytes with the value read, and no other write can change
+the register between that clock and the completing one.
+The minimum quantum (256) and estimate (1) are applied once, on the merged
+word in the completing clock, so a resulting field below the minimum loads
+the minimum.
+
+Statistics
+^^^^^^^^^^
+
+Each statistic holds a 32-bit count C and a held event value H, loaded at
+every edge with the events of the clock (0 to 2 grants, or up to 49,149
+reported bytes), so the statistic is C + H.
+C takes C + H at every edge, and a read adds the H of the selected statistic
+to its C after the multiplexer, in one adder for the whole block.
+An event at *e* is in H from *e* + 1 and in C from *e* + 2, and a read whose
+first access clock is *c* returns the events up to *c* - 1.
+The late event buses of the queue and port units end at the H flops, and
+each counter's adder starts at flops.
+The held values add 2,560 flops at the full size and take the adder of
+every statistic off the event paths.
+
+The low bits add H, and the upper bits choose between themselves and their
+increment on the carry out of the low bits.
+The increment carries a ``keep`` attribute, because synthesis otherwise
+chains it behind the carry.
+
+A statistic write at *w* replaces the strobed bytes of C + H at the edge
+that ends *w*, and the events of *w* arrive in H at that edge, so the
+statistic at *w* + 1 is the written bytes, the other bytes as they were at
+*w*, and the events of *w* on top.
+STAT_CLEAR loads zero into every byte of every statistic in the same way.
+The byte selects start at the transfer flops, after the adder.
+
+Interrupts
+^^^^^^^^^^
+
+INT_STATUS takes the OR of the events of a clock at the edge that ends it,
+after the W1C clear of that clock, so an event in the clearing clock keeps
+its cause.
+Cause 0 is the OR of ``ev_enq_full``, cause 1 the OR of
+``ev_rpt_unexpected`` and cause 2 ``ev_rpt_zero``, whose bus timing is
+already the event clock.
+``irq`` is the AND-OR of the INT_STATUS and INT_ENABLE flops, with no flop of
+its own.
+
+Size
+^^^^
+
+At the full size the unit holds 25,541 flops: 12,288 for the statistics,
+2,560 for the held events, 10,448 for the settings, 160 for the registered
+decode and the rest for the transfer and the global registers.
+
+``make synth BLOCK=sch UNIT=slb_sch_csr`` gives 116,350 cells, of which
+65,077 are the 384 statistics, and meets 2.083 ns before repair, with an
+ideal clock and wires by fan-out.
+The worst path is a held byte event through the low adder of a REPORT_BYTES
+statistic, at +349 ps, and the read path from the one-hot queue index
+through the statistic adder to the read data has +453 ps.
+The layout estimate of the same run leaves 27 ps on that read path.
