@@ -2002,3 +2002,1529 @@ statistics and interrupt causes 2 to 4 count come from the record
 at the end of every clock.
 Until PFC receive and the egress side are modeled the record stays empty, so
 those statistics and causes are expected to stay zero.
+
+Egress scheduler
+----------------
+
+The egress scheduler (``slb_sch_top``) has a testbench of its own,
+``slb_sch_tb`` (``dv/sch/slb_sch_tb.sv``), with the file list
+``dv/sch/slb_sch_tb.f`` and the regression ``dv/sch/tests.list``, whose rows
+have the format of the engine's list.
+A test whose name begins with ``sch_`` is a scheduler test, and
+``make test TEST=sch_name SEED=n`` builds and runs it in both simulators
+from a random initial state of the design, with assertions on.
+The macros ``SLB_NUM_PORTS`` and ``SLB_NUM_PRIOS`` (16 and 8 when not
+defined) set the size, as in the engine's testbench.
+Every test runs at 16 x 8, and a test written for the reduced size also runs
+at 2 x 2, so no test assumes a port or a class that the smaller size lacks.
+A run ends with ``TEST PASSED name seed=n`` or a line that begins with
+``TEST FAILED``.
+It fails on a scoreboard error, on a failed bound checker, on a miss of a
+test's own checks and on the cycle watchdog that each test sets.
+
+Scheduler testbench
+~~~~~~~~~~~~~~~~~~~
+
+The scheduler is verified at ``slb_sch_top`` by a class-based,
+constrained-random testbench.
+Every input and output is compared with the reference model by the
+scoreboard in every clock, and each test adds checks of its own that are
+computed from the specification, not from the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - file
+     - job
+   * - ``slb_sch_env``
+     - ``env/slb_sch_env.sv``
+     - clock count, drive loop after each posedge, sample loop at each negedge,
+       irq history, the scoreboard
+   * - ``slb_sch_qm_model``
+     - ``env/slb_sch_qm_model.sv``
+     - the queue manager: packets and their lengths per queue, the enqueue lanes,
+       one report for every grant at a latency drawn from ``lat_min`` to
+       ``lat_max``, injected reports for error tests
+   * - ``slb_sch_elig_driver``
+     - ``env/slb_sch_elig_driver.sv``
+     - ``egr_eligible`` and ``egr_flush``: levels set by the test, random pauses
+       (10 to 200 clocks), credit drops (1 to 3 clocks) and flushes (5 to 100
+       clocks), and the bits presented in every clock
+   * - ``slb_sch_apb_master``
+     - ``env/slb_sch_apb_master.sv``
+     - blocking APB4 reads and writes, random idle clocks, random ``pprot`` and
+       idle bus values, a transfer cut by a reset set up again
+   * - ``slb_sch_reset_driver``
+     - ``env/slb_sch_reset_driver.sv``
+     - ``rst_n`` asserted within a clock, before or after its negedge, held for a
+       number of clocks and released after a posedge
+   * - ``slb_sch_grant_monitor``
+     - ``env/slb_sch_grant_monitor.sv``
+     - grants per clock, queue and port, and bytes (packet length plus OVERHEAD)
+       of the normal grants, over a window
+   * - ``slb_sch_traffic``
+     - ``env/slb_sch_traffic.sv``
+     - random enqueues to a set of queues, up to three a clock, bounded per queue
+   * - ``slb_sch_base_test``
+     - ``tests/slb_sch_base_test.sv``
+     - reset, the test body, the drain, the end checks and the result line
+
+Stimulus is drawn from a seeded generator of the testbench's own (splitmix64)
+rather than from ``randomize()``, so both simulators run the same stimulus for a
+seed and a run costs no solver calls.
+Settings are drawn under the register rules by ``slb_sch_queue_cfg``, which
+also draws values that the minimum rules must correct (quanta below 256,
+estimates of zero).
+
+Drivers change the inputs right after the posedge that starts a clock, and the
+monitors and the scoreboard sample at the negedge.
+``rst_n`` is high at time zero and falls one time unit later, so the
+asynchronous resets see an edge whatever the random initial state.
+The design starts from a random initial state in both simulators.
+
+Queue-manager model
+^^^^^^^^^^^^^^^^^^^
+
+Packets appended by a test wait for a lane and are presented in order, up to
+three in a clock, on a random choice of lanes.
+A lane is taken when ``ready`` is high in its clock, and is presented again
+otherwise.
+A grant dequeues the head packet of its queue, and a grant of a queue that the
+model holds no packet for stops the run.
+The report of a grant carries the packet's length and the grant's discard bit.
+A share of the grants of one clock take the latency of the grant before them,
+so several reports of one queue meet in one clock.
+Reports that are due in a clock with no free lane wait, which lengthens their
+latency.
+
+A reset of the scheduler resets the model: the packets it holds are lost, and
+the reports it still owes are kept as stale reports that a test can present
+after the reset.
+The scheduler's count saturates at 65,535, and the model drops a taken packet
+beyond that many held in its queue.
+This rule is exact only while the queue holds no candidate, which the error
+test ensures, and a loss that the model cannot see (the overflow by a cancel)
+is given to it by the test.
+
+Base test and drain
+^^^^^^^^^^^^^^^^^^^
+
+``run()`` releases the initial reset, starts the environment, sets every queue
+eligible, runs the body and then drains.
+The drain ends random pauses and flushes, sets every queue eligible and waits
+until every packet is granted.
+Packets that shapers or pauses still hold after ``drain_normal_clocks`` are
+flushed, and their number is printed.
+It then waits for every report, reads Q_STATE of every queue, which must read
+zero (the scoreboard compares the same reads with the model), and reads
+INT_STATUS, which must hold no cause that the test has not allowed.
+
+Every run also checks, in every clock and independently of the model, the
+contract at the grant: a normal grant at *g* only when the queue's eligible bit
+presented at *g* - 2 was high and its flush bit low, and a discard grant only
+when its flush bit was high then.
+At the end, the packets taken by the scheduler must equal the packets granted
+plus those lost to overflow or to a reset, the queue manager must hold and owe
+nothing, and the scoreboard must have made checks and counted no error.
+A run stops with TEST FAILED twenty clocks after the first scoreboard error and
+on the cycle watchdog (``watchdog_clocks``, set by each test).
+
+Scheduler reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model is the class ``slb_sch_model``
+(``dv/sch/model/slb_sch_model.sv``), written from the interface
+specification without reading the RTL.
+It is exact at the top-level ports in every clock, so the scoreboard
+predicts every grant lane, every APB response and ``irq``, not only the
+long-run shares and rates.
+It holds the state that the specification names, under the same names:
+per queue N, O, D and T, per port P, the candidate, F and W, the grant
+pointer A, the sampled eligibility and flush bits, the report lanes waiting
+to be applied, the grant registers, the registers, the statistics and the
+interrupt causes.
+
+``step`` takes the inputs sampled in one clock, returns the outputs of that
+clock and moves the state to the next one.
+Inside a step the rules run in this order: the outputs, the start of an APB
+access (whose read data is taken from the state of its first access clock),
+the issue walk from A, the pick and round of every free port that holds a
+packet, the report lanes in lane order against O, the enqueue lanes, a
+statistic write or clear, the next state of every queue and port with an
+event, the interrupt causes, every other register write and last the input
+stage.
+A step touches only the queues and ports with an event, and a queue without
+one is examined once more in the next clock, because a strict-priority or
+idle deficit can only change after an event or a Q_CFG write.
+An enabled bucket without a charge is brought forward only when it is read.
+Adding k rates and capping once at the burst equals k capped refills,
+because the rate is never negative, and a write of an enable, a rate or a
+burst first brings the bucket to the next clock under the old settings.
+
+``slb_sch_scoreboard`` (``dv/sch/model/slb_sch_scoreboard.sv``) samples
+every input and output at each falling edge, steps the model and compares
+the outputs below.
+It follows ``rst_n`` and ``ready`` on the interface, so it checks every run
+from reset on without help from the drivers, and a reset in mid-traffic
+resets the model with the design.
+An unknown value on a compared output is a mismatch, and the base test fails
+a run with any mismatch.
+
+.. list-table:: Scoreboard checks
+   :header-rows: 1
+
+   * - compared
+     - when
+   * - ``gnt_valid``, ``gnt_discard`` and ``gnt_queue`` of each lane, as one
+       value
+     - every clock, the zero fields of an empty lane included
+   * - ``ready``, ``irq`` and ``pready``
+     - every clock
+   * - ``pslverr``
+     - at every completing transfer
+   * - ``prdata``
+     - at every completing read
+
+Tests read the model through ``sb.model``: the counts, deficits and buckets
+of every queue and port, the candidates, the settings in use, the
+statistics, the latched causes and totals of picks by kind, cancels, rounds,
+enqueues and lost packets.
+The scoreboard takes ``rst_n`` to change in the first half of a clock, after
+the rising edge, as every driver of the testbench does, because a release
+between the falling and the rising edge would make the model expect
+``ready`` one clock late.
+
+Before the RTL was available, the model and the scoreboard were run in a
+harness outside the repository, in which a second instance of the model
+drove the outputs and the packets of each queue, O and every grant's bits
+were checked in every clock.
+Deliberate test faults were then placed, one at a time, in a copy of the
+model, and the named test was run at 2 x 2 in the second simulator against
+the RTL.
+
+.. list-table:: Deliberate faults in a copy of the model
+   :header-rows: 1
+
+   * - fault
+     - test
+     - result
+   * - the grant pointer always moves past the last port served
+     - ``sch_random``
+     - caught, grant lanes differ at clock 396
+   * - the pick after a round takes D > 0 instead of D + quantum > 0
+     - ``sch_random``
+     - caught, grant lanes differ at clock 73
+   * - the statistics drop the grants of clocks after an APB write
+     - ``sch_stats``
+     - caught, a GRANT_NORMAL read differs at clock 1528
+   * - a bucket of exactly zero conforms
+     - ``sch_random``, ``sch_shaper_burst_one``, ``sch_shaper_rates``,
+       ``sch_config_traffic``
+     - not caught
+
+The last fault survives because no test of the regression leaves a bucket
+at exactly zero, with all 16 fraction bits zero, at a pick.
+A directed run outside the repository caught it, with a queue shaper of rate
+zero, a burst and an estimate of 1,024 bytes and reports of 1,004 bytes, so
+that the correction is zero with the reset overhead of 20.
+Directed runs outside the repository (a count pushed past 65,535 by a
+cancel, the outstanding limit with reports held back, unexpected and
+zero-byte reports with a queue index off the range at 3 x 3, statistic
+writes and clears under grants, a transfer held through a reset and shaper
+settings changed under traffic) showed no mismatch between the model and the
+RTL at 2 x 2, 3 x 3 and 16 x 8.
+
+Scheduler checkers
+~~~~~~~~~~~~~~~~~~
+
+``dv/sch/checkers/slb_sch_binds.sv`` binds one checker into ``slb_sch_top``
+and one into every instance of ``slb_sch_alloc``, ``slb_sch_port``,
+``slb_sch_queue`` and ``slb_sch_shaper``, so they run in every scheduler
+test and in both simulators.
+They read the top-level ports and the unit buses of the interface
+specification, never a signal inside a unit.
+The grant checker keeps its own registered copies of ``egr_eligible`` and
+``egr_flush`` for the two clocks of the eligibility lag, and the queue
+checker keeps its own totals of enqueues, losses, grants and accepted
+reports per queue, counted from the buses since the unit's reset.
+The pick, queue and shaper checkers also compute the next candidate, deficit
+and bucket from the rules and compare them one clock later.
+These copies are registers of the checker module, never ``$past`` of a
+signal declared in a generate block, which Verilator 5.052 takes from the
+first instance of the block.
+The properties use only ``|->``, ``##1``, ``$past`` and ``disable iff``,
+because Verilator accepts ``or``, ``within`` and ``[->N]`` in sequences
+without checking them.
+The messages print ``$sampled`` values, the values that the property
+judged.
+Rules that also hold in reset start at the second clock edge, because the
+first edge samples the block before its asynchronous reset has acted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker, bound into
+     - properties
+     - rule
+   * - ``slb_sch_grant_checker``, ``slb_sch_top``
+     - ``a_lanes_from_zero``, ``a_idle_lane_zero``
+     - grant lanes are filled from lane 0 upward, and a lane with
+       ``gnt_valid`` low drives zero on ``gnt_queue`` and ``gnt_discard``
+   * -
+     - ``a_two_per_port``
+     - at most two grants of one port in a clock
+   * -
+     - ``a_grant_allowed``
+     - a normal grant at *g* only when ``egr_eligible`` of its queue was
+       high and ``egr_flush`` low at *g* - 2, a discard grant only when
+       ``egr_flush`` was high at *g* - 2, and never a queue at or above
+       ``NUM_QUEUES``
+   * -
+     - ``a_ready_in_reset``, ``a_no_grant_unready``, ``a_no_pready_unready``
+     - ``ready`` low while ``rst_n`` is sampled low, and no grant and no
+       ``pready`` while ``ready`` is low
+   * -
+     - ``a_pready_second_access``, ``a_second_access_ends``
+     - ``pready`` only in the second access clock of a transfer, after a
+       first access clock with ``ready`` high, and always there
+   * - ``slb_sch_issue_checker``, ``slb_sch_alloc``
+     - ``a_three_lanes``, ``a_lanes_used``
+     - at most three packets issued in a clock, and an issuable candidate
+       keeps packets only when all three lanes are used
+   * -
+     - ``a_port_issue``
+     - a port issues only packets of its valid candidate, at most as many
+       as it holds, as discards exactly when the candidate's flush bit is
+       set, and is cancelled exactly when its candidate is neither flushed
+       nor eligible
+   * -
+     - ``a_free``
+     - ``free`` is high exactly for a port without a candidate or with its
+       candidate issued in full or cancelled
+   * -
+     - ``a_port_lanes``, ``a_lane_count``
+     - the grant lanes of the next clock carry each port's issued packets,
+       with the candidate's queue and discard bit, and nothing else
+   * - ``slb_sch_pick_checker``, ``slb_sch_port``
+     - ``a_pick_when_free``, ``a_pick_made``
+     - a port picks only when it is free, and a free port with a flushable
+       queue, a ready strict-priority queue or a ready DWRR queue with credit
+       before or after a round picks
+   * -
+     - ``a_flush_first``, ``a_flush_pick``
+     - no other kind of pick while a queue of the port is flushable, and a
+       flush pick names a flushable queue
+   * -
+     - ``a_strict_before_dwrr``, ``a_strict_order``
+     - no DWRR pick (``pick_kind`` 2 or 3) while a strict-priority queue of
+       the port is ready, and a strict-priority pick names the highest
+       ready strict-priority class, with readiness formed from the port's
+       inputs
+   * -
+     - ``a_credit_pick``, ``a_round_pick``
+     - a pick in credit names a ready DWRR queue in credit in a clock with no
+       round, and a pick after a round names a ready DWRR queue whose
+       deficit plus quantum is above zero in a round clock
+   * -
+     - ``a_round_clock``, ``a_round_taken``
+     - a round only in a clock in which the port is free, no queue is
+       flushable, no strict-priority queue is ready, no ready DWRR queue is
+       in credit and the pick, if any, is of kind 3, and then every ready DWRR
+       queue of the port and no other takes the quantum
+   * -
+     - ``a_pick_pkts``, ``a_cand_pkts``, ``a_cand_register``
+     - candidates of one or two packets, two exactly when the queue holds
+       two or more, and the candidate register of the next clock is the pick
+       of a free port or the packets that a partial issue left
+   * -
+     - ``a_cand_bits``
+     - ``cand_elig`` and ``cand_flush`` are the sampled bits of the
+       candidate's queue, and low without a candidate
+   * -
+     - ``a_class_buses``
+     - ``q_take``, ``q_return``, ``q_cand_pkts``, ``q_issue_normal`` and
+       ``q_issue_discard`` follow the pick, the candidate and the issue
+   * -
+     - ``a_port_charge``
+     - the port bucket is charged with the port's normal grants at the
+       estimate of the candidate's queue and corrected by the corrections
+       of the port's queues, lane by lane
+   * - ``slb_sch_queue_checker``, ``slb_sch_queue``
+     - ``a_conservation``
+     - enqueues taken less those lost at 65,535 equal N + the queue's packets
+       in its port's candidate + the grants issued, in every clock
+   * -
+     - ``a_outstanding``, ``a_outstanding_bound``
+     - grants issued equal reports accepted (in lane order against O) plus
+       O, and O never exceeds OUT_LIMIT + 3
+   * -
+     - ``a_take_available``, ``a_enq_full_event``, ``a_unexpected_event``
+     - a candidate never takes more packets than N, and the overflow and
+       unexpected-report events are raised exactly in the clocks that the
+       rules give
+   * -
+     - ``a_flags``, ``a_corrections``, ``a_deficit_step``
+     - the flags for the pick follow N, O and D, each lane's correction is
+       bytes + overhead - estimate for an accepted normal report and zero
+       otherwise, and D follows its rule, saturating, cleared for a
+       strict-priority queue and for an idle queue in credit
+   * - ``slb_sch_shaper_checker``, ``slb_sch_shaper``
+     - ``a_bucket_step``, ``a_conform``
+     - every bucket follows its rule, full while disabled, capped at the
+       burst and held above -2\ :sup:`37`, and conforms exactly when
+       disabled or above zero
+
+A failed property stops Verilator.
+The second simulator runs on to the end of the test, which can then still
+print ``TEST PASSED``, and exits with status 1, which the test runner counts
+as a failure, so the test fails in either simulator under ``make test``.
+
+Each property was seen to fail on a deliberate test bug, one at a time, each
+applied to its own copy of ``rtl/`` in a build folder and never to ``rtl/``
+itself.
+A copy renames one unit and wraps it in a module of the unit's name and port
+list, which connects every port through except the one that the bug changes,
+so a bug stays at the unit's boundary, where the checkers look.
+The copies were made by a script in the build folder, which is not part of
+the repository.
+Each copy ran one test in the second simulator at 2 x 2 with seed 1, except
+the strict-priority order at 16 x 8, and copies with an unchanged wrapper of
+``slb_sch_port`` and of ``slb_sch_queue`` passed
+``sch_random`` first.
+The table names the property that the bug was aimed at.
+Every one of them failed, and the scoreboard, other properties or both
+usually failed as well.
+
+.. list-table:: Deliberate test bugs for the checkers
+   :header-rows: 1
+
+   * - unit
+     - change
+     - test
+     - property that failed
+   * - ``slb_sch_alloc``
+     - ``gnt_valid`` lanes reversed
+     - ``sch_random``
+     - ``a_lanes_from_zero``
+   * - ``slb_sch_alloc``
+     - a bit of lane 0's ``gnt_queue`` set in the clock after a lane 0 grant
+     - ``sch_random``
+     - ``a_idle_lane_zero``
+   * - ``slb_sch_alloc``
+     - ``gnt_discard`` of lane 2 inverted on a grant
+     - ``sch_random``
+     - ``a_grant_allowed``, ``a_port_lanes``
+   * - ``slb_sch_alloc``
+     - lanes 1 and 2 given lane 0's queue when all three are valid
+     - ``sch_random``
+     - ``a_two_per_port``
+   * - ``slb_sch_alloc``
+     - ``cancel`` held low
+     - ``sch_random``
+     - ``a_port_issue``
+   * - ``slb_sch_alloc``
+     - every valid candidate that is not cancelled shown as issued in full
+     - ``sch_random``
+     - ``a_three_lanes``
+   * - ``slb_sch_alloc``
+     - port 1 shown as issuing nothing
+     - ``sch_random``
+     - ``a_lanes_used``
+   * - ``slb_sch_alloc``
+     - ``free`` held low for a port whose candidate is cancelled
+     - ``sch_random``
+     - ``a_free``
+   * - ``slb_sch_alloc``
+     - ``gnt_valid`` of lane 2 held low
+     - ``sch_random``
+     - ``a_lane_count``
+   * - ``slb_sch_top``
+     - ``egr_eligible`` taken as all ones by the units
+     - ``sch_random``
+     - ``a_grant_allowed``
+   * - ``slb_sch_top``
+     - ``ready`` low in clocks with a grant on lane 1
+     - ``sch_random``
+     - ``a_no_grant_unready``
+   * - ``slb_sch_top``
+     - ``ready`` high while ``rst_n`` is low
+     - ``sch_random``
+     - ``a_ready_in_reset``
+   * - ``slb_sch_top``
+     - ``pready`` also high in the first access clock
+     - ``sch_random``
+     - ``a_pready_second_access``
+   * - ``slb_sch_top``
+     - ``pready`` held low on writes
+     - ``sch_random``
+     - ``a_second_access_ends``
+   * - ``slb_sch_top``
+     - ``pready`` high in an access while ``ready`` is low
+     - ``sch_reset_traffic``
+     - ``a_no_pready_unready``
+   * - ``slb_sch_port``
+     - ``q_dwrr`` taken as all ones
+     - ``sch_random``
+     - ``a_strict_before_dwrr``
+   * - ``slb_sch_port``
+     - the highest ready strict-priority class hidden from the pick
+     - ``sch_random`` at 16 x 8
+     - ``a_strict_order``
+   * - ``slb_sch_port``
+     - ``flush_s1`` taken as zero
+     - ``sch_random``
+     - ``a_flush_first``, ``a_pick_made``
+   * - ``slb_sch_port``
+     - a pending candidate taken as issued in full
+     - ``sch_random``
+     - ``a_pick_when_free``
+   * - ``slb_sch_port``
+     - ``q_round`` also set for the class of a pick in credit
+     - ``sch_random``
+     - ``a_round_clock``, ``a_credit_pick``
+   * - ``slb_sch_port``
+     - ``pick_kind`` 2 shown as 3
+     - ``sch_random``
+     - ``a_round_pick``
+   * - ``slb_sch_port``
+     - ``q_round`` cut to its lowest set bit
+     - ``sch_random``
+     - ``a_round_taken``
+   * - ``slb_sch_port``
+     - ``q_count_two`` taken as all ones
+     - ``sch_random``
+     - ``a_pick_pkts``
+   * - ``slb_sch_port``
+     - ``cand_pkts`` of 2 shown as 3
+     - ``sch_random``
+     - ``a_cand_pkts``
+   * - ``slb_sch_port``
+     - bit 0 of ``cand_tc`` inverted
+     - ``sch_random``
+     - ``a_cand_register``
+   * - ``slb_sch_port``
+     - ``cand_flush`` also high for an eligible two-packet candidate
+     - ``sch_random``
+     - ``a_cand_bits``
+   * - ``slb_sch_port``
+     - ``q_return`` held at zero
+     - ``sch_random``
+     - ``a_class_buses``
+   * - ``slb_sch_port``
+     - ``pick_kind`` 1 shown as 0
+     - ``sch_random``
+     - ``a_flush_pick``
+   * - ``slb_sch_port``
+     - bit 0 of ``port_charge_bytes`` inverted
+     - ``sch_random``
+     - ``a_port_charge``
+   * - ``slb_sch_port``
+     - ``q_count_nz`` taken as all ones
+     - ``sch_random``
+     - ``a_take_available``
+   * - ``slb_sch_queue``
+     - enqueue lane 2 ignored
+     - ``sch_random``
+     - ``a_conservation``
+   * - ``slb_sch_queue``
+     - report lane 0 ignored
+     - ``sch_random``
+     - ``a_outstanding``
+   * - ``slb_sch_queue``
+     - ``outstanding`` shown 68 higher while not zero
+     - ``sch_random``
+     - ``a_outstanding_bound``
+   * - ``slb_sch_queue``
+     - ``err_rpt_unexpected`` also high while O is 3
+     - ``sch_random``
+     - ``a_unexpected_event``
+   * - ``slb_sch_queue``
+     - ``err_enq_full`` also high while N is 3
+     - ``sch_random``
+     - ``a_enq_full_event``
+   * - ``slb_sch_queue``
+     - the quantum taken one byte larger
+     - ``sch_random``
+     - ``a_deficit_step``
+   * - ``slb_sch_queue``
+     - ``count_two`` low while N is 2
+     - ``sch_random``
+     - ``a_flags``
+   * - ``slb_sch_queue``
+     - one added to ``rpt_corr`` while lane 0's is not zero
+     - ``sch_random``
+     - ``a_corrections``
+   * - ``slb_sch_shaper``
+     - the rate taken one step larger
+     - ``sch_random``
+     - ``a_bucket_step``
+   * - ``slb_sch_shaper``
+     - ``conform`` held high
+     - ``sch_random``
+     - ``a_conform``
+
+Scheduler cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in
+``dv/sch/env/slb_sch_plan_coverage.sv``, in five modules that the bind file
+places beside the checkers in ``slb_sch_top`` and in every instance of the
+four units.
+They read the same ports and unit buses as the checkers, so only the
+design's own behaviour can reach them, and none reads the model.
+Each point is named by its label, which Verilator writes into its coverage
+data (``--coverage-user``), once for every instance of a unit, and which the
+report of the Verilator regression counts over every run.
+The pass action of each point also adds one to a tally by name in the
+package ``slb_sch_cover_pkg``, and the module bound into ``slb_sch_top``
+prints the tally at the end of every run as lines ``COVER name hits`` and a
+closing ``COVER n of m points hit``, because the second simulator writes no
+coverage data.
+The two counts agree for a run in either simulator.
+
+.. list-table:: Scheduler cover points
+   :header-rows: 1
+
+   * - point
+     - condition
+     - hit by
+   * - ``grants_on_three_lanes``
+     - three grants in one clock
+     - ``sch_config_traffic``, ``sch_eligibility``, ``sch_first_grant``,
+       ``sch_full_rate`` and 8 more
+   * - ``grants_two_of_one_port``
+     - two grants of one port in one clock
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 12 more
+   * - ``grants_normal_and_discard``
+     - a normal and a discard grant in one clock
+     - ``sch_eligibility``, ``sch_random``, ``sch_stats``,
+       ``sch_two_port_flush``
+   * - ``three_enqueues_one_queue``
+     - three enqueues taken on one queue in one clock
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 12 more
+   * - ``reset_after_grants``
+     - ``rst_n`` asserted in the clock after a clock with grants
+     - ``sch_reset_traffic``
+   * - ``reset_in_apb_transfer``
+     - ``rst_n`` asserted in the clock after one with ``psel`` and
+       ``ready`` high
+     - ``sch_apb_map``, ``sch_reset_traffic``
+   * - ``first_ready_clock_enqueue``
+     - an enqueue in the first clock with ``ready`` high
+     - ``sch_config_traffic``, ``sch_one_port``, ``sch_reset_traffic``,
+       ``sch_reset_values`` and 1 more
+   * - ``first_ready_clock_report``
+     - a report in the first clock with ``ready`` high
+     - ``sch_errors``, ``sch_reset_traffic``
+   * - ``first_ready_clock_apb``
+     - an APB transfer in the first clock with ``ready`` high
+     - ``sch_apb_map``, ``sch_config_traffic``,
+       ``sch_dwrr_min_quantum``, ``sch_dwrr_shares`` and 11 more
+   * - ``irq_asserted``
+     - ``irq`` rises
+     - ``sch_errors``, ``sch_reset_traffic``
+   * - ``apb_error_response``
+     - a transfer completes with ``pslverr``
+     - ``sch_apb_map``
+   * - ``split_candidate``
+     - a two-packet candidate issues one packet on the last lane
+     - ``sch_config_traffic``, ``sch_eligibility``, ``sch_full_rate``,
+       ``sch_random`` and 7 more
+   * - ``split_rest_issued_next_clock``
+     - a split port issues its kept packet in the next clock
+     - ``sch_config_traffic``, ``sch_eligibility``, ``sch_full_rate``,
+       ``sch_random`` and 7 more
+   * - ``two_splits_in_a_row``
+     - a split in two clocks in a row
+     - ``sch_config_traffic``, ``sch_eligibility``, ``sch_full_rate``,
+       ``sch_random`` and 4 more
+   * - ``cancel_at_issue``
+     - a candidate cancelled at issue
+     - ``sch_config_traffic``, ``sch_eligibility``, ``sch_errors``,
+       ``sch_full_rate`` and 5 more
+   * - ``issuable_left_waiting``
+     - an issuable candidate gets no lane
+     - ``sch_config_traffic``, ``sch_eligibility``, ``sch_full_rate``,
+       ``sch_random`` and 5 more
+   * - ``error_zero_byte_report``
+     - a zero-byte report applied
+     - ``sch_errors``
+   * - ``three_reports_one_clock``
+     - three reports applied in one clock
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 12 more
+   * - ``three_reports_one_queue``
+     - three reports applied on one queue in one clock
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 12 more
+   * - ``pick_flush``
+     - a flush pick (``pick_kind`` 0)
+     - ``sch_config_traffic``, ``sch_eligibility``, ``sch_errors``,
+       ``sch_random`` and 2 more
+   * - ``pick_strict_priority``
+     - a strict-priority pick (``pick_kind`` 1)
+     - ``sch_config_traffic``, ``sch_dwrr_shares``, ``sch_first_grant``,
+       ``sch_full_rate`` and 5 more
+   * - ``pick_dwrr_in_credit``
+     - a DWRR pick in credit (``pick_kind`` 2)
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 11 more
+   * - ``pick_in_round_clock``
+     - a pick after a round, in the round clock (``pick_kind`` 3)
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 12 more
+   * - ``pick_in_credit_after_round``
+     - a pick in credit in the clock after a round
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 11 more
+   * - ``pick_two_packets``
+     - a pick of two packets
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 12 more
+   * - ``round_without_pick``
+     - a round after which no queue has credit, so nothing is picked
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_first_grant`` and 9 more
+   * - ``round_of_two_queues``
+     - a round in which two or more queues take their quantum
+     - ``sch_config_traffic``, ``sch_dwrr_shares``, ``sch_eligibility``,
+       ``sch_full_rate`` and 9 more
+   * - ``strict_over_dwrr_in_credit``
+     - a strict-priority pick while a ready DWRR queue is in credit
+     - ``sch_config_traffic``, ``sch_dwrr_shares``, ``sch_full_rate``,
+       ``sch_one_port`` and 4 more
+   * - ``flush_over_ready_queue``
+     - a flush pick while a queue of the port is ready
+     - ``sch_eligibility``, ``sch_random``, ``sch_stats``
+   * - ``flush_rose_on_candidate``
+     - a candidate picked as strict priority or DWRR issued as discards
+     - ``sch_eligibility``, ``sch_random``, ``sch_stats``
+   * - ``flush_fell_on_candidate``
+     - a candidate picked for a flush issued as normal grants
+     - ``sch_eligibility``, ``sch_random``, ``sch_stats``,
+       ``sch_two_port_flush``
+   * - ``flush_candidate_cancelled``
+     - a candidate picked for a flush cancelled
+     - ``sch_eligibility``, ``sch_random``, ``sch_stats``
+   * - ``pick_in_issue_clock``
+     - a pick in the clock in which the port's candidate is issued in
+       full
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 12 more
+   * - ``pick_in_cancel_clock``
+     - a pick in the clock in which the port's candidate is cancelled
+     - ``sch_config_traffic``, ``sch_eligibility``, ``sch_random``,
+       ``sch_reset_traffic`` and 2 more
+   * - ``port_shaper_holds_port``
+     - a queue held back only by its port's shaper
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``, ``sch_random``,
+       ``sch_shaper_burst_one`` and 2 more
+   * - ``queue_shaper_holds_queue``
+     - a queue held back by its own shaper
+     - ``sch_config_traffic``, ``sch_random``, ``sch_reset_traffic``,
+       ``sch_shaper_burst_one`` and 2 more
+   * - ``outstanding_at_limit``
+     - O at OUT_LIMIT
+     - missed
+   * - ``outstanding_above_limit``
+     - O above OUT_LIMIT
+     - missed
+   * - ``count_at_maximum``
+     - N at 65,535
+     - ``sch_errors``
+   * - ``error_enqueue_overflow``
+     - an enqueue-overflow event
+     - ``sch_errors``
+   * - ``error_unexpected_report``
+     - an unexpected-report event
+     - ``sch_errors``, ``sch_reset_traffic``
+   * - ``report_refused_after_accepted``
+     - an unexpected report on a queue with grants outstanding, after an
+       accepted lane
+     - ``sch_errors``
+   * - ``grant_and_report_one_queue``
+     - a grant issued and a report corrected on one queue in one clock
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 11 more
+   * - ``round_grant_report_one_deficit``
+     - a round, a normal grant and a report correction on one deficit in
+       one clock
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_dwrr_shares``, ``sch_eligibility`` and 9 more
+   * - ``round_saturates_deficit``
+     - a round in a clock whose deficit terms pass the 24-bit range
+     - missed
+   * - ``idle_credit_cleared``
+     - an idle DWRR queue with a positive deficit
+     - ``sch_config_traffic``, ``sch_dwrr_shares``, ``sch_eligibility``,
+       ``sch_errors`` and 11 more
+   * - ``idle_debt_kept``
+     - an idle DWRR queue with a negative deficit
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``,
+       ``sch_eligibility``, ``sch_first_grant`` and 9 more
+   * - ``report_below_estimate``
+     - a report correction below zero (bytes plus overhead under the
+       estimate)
+     - ``sch_config_traffic``, ``sch_dwrr_shares``, ``sch_eligibility``,
+       ``sch_errors`` and 11 more
+   * - ``bucket_capped_at_burst``
+     - an enabled bucket below its burst whose refill passes the burst
+     - ``sch_apb_map``, ``sch_config_traffic``, ``sch_random``,
+       ``sch_reset_traffic`` and 2 more
+   * - ``bucket_below_zero``
+     - an enabled bucket below zero
+     - ``sch_config_traffic``, ``sch_dwrr_min_quantum``, ``sch_random``,
+       ``sch_reset_traffic`` and 3 more
+   * - ``bucket_cut_by_burst``
+     - an enabled bucket above a burst written lower
+     - ``sch_apb_map``, ``sch_config_traffic``, ``sch_random``
+   * - ``charge_and_correction_one_bucket``
+     - a grant charge and a report correction on one enabled bucket in
+       one clock
+     - ``sch_config_traffic``, ``sch_random``, ``sch_reset_traffic``,
+       ``sch_shaper_burst_one`` and 2 more
+
+Three points were missed by every run of the regression.
+``outstanding_at_limit`` and ``outstanding_above_limit`` need report
+latencies above the 29 clocks that the specification assumes, because a
+queue granted two packets every clock holds at most 2 (L + 2) grants, 62 at
+L = 29, and no test draws a longer latency.
+``round_saturates_deficit`` cannot be reached at the top of the range,
+because a round adds the quantum only to queues whose deficit is at or below
+zero.
+It needs a deficit near -2\ :sup:`23`, which a queue reaches, for example,
+when many candidates picked for a flush are issued as normal grants after
+the flush bit falls, each charging the estimate, and no test drives that.
+
+Scheduler formal proofs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler's properties are proved in SymbiYosys on the whole block,
+``slb_sch_top`` at 2 ports by 2 traffic classes (``NUM_PORTS=2``,
+``NUM_PRIOS=2``), held by ``formal/slb_sch_harness.sv``.
+``formal/run.sh -f formal/slb_sch_props.sby`` runs the tasks of
+``formal/slb_sch_props.sby`` and fails unless every task ends in PASS, so a
+failed, undecided or timed-out proof fails it.
+Each task stops after 1,500 seconds of wall-clock time.
+The file list is ``formal/slb_sch_files.f``.
+
+The properties are stated in ``dv/sch/checkers/slb_sch_formal_props.sv``
+over the top ports and the unit buses of Scheduler unit buses in the
+interface chapter, and never over the registers inside a unit.
+The harness instantiates that checker and connects the unit buses by
+hierarchical name.
+Each property is an assertion of one expression, as Yosys reads it through
+``read_slang``, and the same file holds its concurrent form for simulation
+(outside ``FORMAL``), which ``dv/sch/checkers/slb_sch_formal_binds.sv`` binds
+into ``slb_sch_top``, so every scheduler test runs the concurrent forms in
+both simulators.
+
+Every task of the scheduler is proved unbounded by k-induction.
+The cover task shows that the assumptions leave the cases of each property
+reachable from reset.
+
+Properties
+^^^^^^^^^^
+
+.. list-table:: Scheduler properties
+   :header-rows: 1
+
+   * - task, assertion
+     - property
+     - concurrent form in the testbench
+   * - ``sch_packets``, ``a_packets``
+     - for every queue, the packets taken on the enqueue lanes while
+       ``ready`` is high, less the packets lost at 65,535, equal
+       N\ :sub:`q` plus the queue's packets in its port's candidate plus the
+       grants of the queue on the grant lanes
+     - ``a_packets_sva``
+   * - ``sch_packets``, ``a_grants``
+     - for every queue, the grants on the lanes equal the accepted reports
+       plus O\ :sub:`q`, with the acceptance of Reports (lane order against
+       O\ :sub:`q`) applied to the report lanes taken at the top
+     - ``a_grants_sva``
+   * - ``sch_issue``, ``a_issue_bits``
+     - a normal grant on the lanes at *g* only when ``egr_eligible`` of its
+       queue was high and ``egr_flush`` low at *g* - 2, and a discard grant
+       only when ``egr_flush`` was high at *g* - 2
+     - ``a_issue_bits_sva``
+   * - ``sch_issue``, ``a_lanes``
+     - at most three packets issued in a clock, and at most two grants of one
+       port on the lanes
+     - ``a_issued_sva``, ``a_port_lanes_sva``
+   * - ``sch_order``, ``a_strict_order``
+     - a pick (``pick_valid``) of a queue that is not flushed is no DWRR pick
+       while a strict-priority queue of the port is ready, and no
+       strict-priority pick while a strict-priority queue of a higher class
+       of the port is ready
+     - ``a_strict_order_sva``
+   * - ``sch_progress``, ``a_progress``
+     - a queue that waits in clocks *c* to *c* + 2 has a grant on the lanes
+       in one of the clocks *c* + 1 to *c* + 3 (below)
+     - ``a_progress_sva``
+
+The packets lost at 65,535 are those of the Enqueues rule: the count, the
+enqueues, the returned and the taken packets are summed exactly, and what
+passes 65,535 is lost, returned packets included.
+The ready bit of a queue, its in-credit bit and its flushable bit are those
+of Queue state, formed in the checker from N\ :sub:`q` and O\ :sub:`q`
+(``count`` and ``outstanding`` of ``slb_sch_queue``), D\ :sub:`q`
+(``deficit``), the shapers' ``conform`` outputs, Q_CFG bit 0 (``cfg_dwrr``)
+and the checker's own copy of ``egr_eligible`` and ``egr_flush`` one clock
+late.
+A pick of a flushed queue is a flush pick and is not checked for order.
+
+Progress bound
+^^^^^^^^^^^^^^
+
+A queue *waits* at *c* when it is ready at *c*, in credit if it is a DWRR
+queue, and no other queue of its port can be picked before it by the rules
+of Picking a candidate: no queue of the port is flushable, no
+strict-priority queue of a higher class is ready and, for a DWRR queue, no
+strict-priority queue is ready and no other DWRR queue is ready and in
+credit.
+Competitors are excluded because those rules let them hold the queue back
+without a bound.
+Flushes and strict priority come first whatever the wait, and the DWRR
+pointer stays on a queue that is ready and in credit, whose deficit the
+report corrections can keep above zero for as long as its packets are
+shorter than the estimate.
+
+While the queue waits, the pick rules name it in every clock in which its
+port is free.
+With ``NUM_PORTS`` ports, the grant walk reaches every issuable candidate
+within ``NUM_PORTS`` - 2 clocks, because a port that finds no lane left has
+at least two issuable ports ahead of it, and the pointer then moves at least
+one port closer.
+A candidate already pending at *c* therefore gets its first lane by
+*c* + ``NUM_PORTS`` - 2 and, if it is split there, the rest in the next clock
+as the first port of the walk, so the port is free by
+*c* + ``NUM_PORTS`` - 1.
+The queue is then picked, its candidate is pending in the next clock and
+gets its first lane within ``NUM_PORTS`` - 2 more clocks, and the grant is on
+the lanes one clock later.
+A waiting queue is therefore granted by *c* + 2 ``NUM_PORTS`` - 1, provided
+it waits until the clock before.
+At 2 ports every issuable candidate gets a lane in every clock, and the
+bound is 3 clocks: a split at *c*, the rest and the pick at *c* + 1, the
+queue's candidate issued at *c* + 2 and its grant on the lanes at *c* + 3.
+The formal proof is of the 2-port bound.
+The concurrent form uses 2 ``NUM_PORTS`` - 1 at every size, and that bound
+above 2 ports rests on the argument above and on simulation only.
+
+Assumptions
+^^^^^^^^^^^
+
+All assumptions are on the inputs of ``slb_sch_top``.
+
+.. list-table:: Harness assumptions
+   :header-rows: 1
+
+   * - input
+     - assumption
+     - reason
+   * - ``rst_n``
+     - low in the first clock only
+     - reset at start, as in the engine's harnesses
+   * - APB4
+     - ``penable`` only in the clock after a setup clock or a wait state,
+       and ``psel``, ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` held
+       from the setup clock until ``pready``
+     - the APB4 protocol; addresses, data and strobes are free, so every
+       register can be written at any time under traffic
+   * - report lanes
+     - a lane presented with ``ready`` high answers a grant of its queue
+       that was on the lanes at least one clock before and is not yet
+       answered, with that grant's discard bit, and carries 1 to 16,383
+       bytes
+     - Reports
+   * - enqueue lanes, ``egr_eligible``, ``egr_flush``
+     - none
+     -
+
+The enqueue lanes are free and the counts keep their full 16 bits.
+No trace from reset reaches 65,535, which takes 21,845 clocks of enqueues,
+but the induction step starts from every state that satisfies the
+invariants, so the saturation and the packets lost at it are in the proof.
+Lanes presented while ``ready`` is low are free.
+
+The ``sch_packets`` and ``sch_progress`` tasks also assert helper
+invariants for the induction, each checked like a property from reset:
+
+* the grant lanes carry the packets of each queue issued in the clock
+  before (``port_q_issue_normal``, ``port_q_issue_discard``) with their
+  discard bits;
+* the report lanes of the input stage (``rpt_valid_s1``, ``rpt_queue_s1``)
+  are those taken at the top in the clock before;
+* a valid candidate holds one or two packets, ``q_cand_pkts`` shows them on
+  its queue and nowhere else, and the candidate's ``cand_elig`` and
+  ``cand_flush`` bits are the sampled bits of its queue;
+* O\ :sub:`q` equals the grants that still wait for a report in the
+  harness's model of the contract, plus the reports being applied and the
+  grants on the lanes in that clock;
+* O\ :sub:`q` plus the queue's packets in the candidate is at most
+  OUT_LIMIT + 3;
+* the two flops of the reset synchronizer (``slb_sync_cell`` in
+  ``slb_rst_sync``), once released, stay released while ``rst_n`` is high,
+  and ``ready`` is high only while it is released.
+
+The last one reads the two flops inside the synchronizer cell, the only
+helper that is not on a top port or a unit bus.
+Without it the induction meets states in which the synchronized reset falls
+with ``rst_n`` high.
+
+Covers
+^^^^^^
+
+``sch_cover`` runs from reset to 14 clocks and passes only when every
+cover point is reached.
+
+.. list-table:: Cover points (``sch_cover``)
+   :header-rows: 1
+
+   * - cover
+     - case
+     - reached in clock
+   * - ``c_cancel``
+     - a candidate cancelled
+     - 7
+   * - ``c_strict``
+     - a strict-priority pick while a DWRR queue of the port is ready and in
+       credit, after an APB write of Q_CFG
+     - 7
+   * - ``c_issued``
+     - a normal grant on lane 0
+     - 8
+   * - ``c_discard``
+     - a discard grant on lane 0
+     - 8
+   * - ``c_split``
+     - a two-packet candidate issued one packet over the last lane
+     - 8
+   * - ``c_report``
+     - a report applied to a queue with outstanding grants
+     - 10
+   * - ``c_progress_bound``
+     - queue 0 waits 3 clocks and is granted in the last clock of the bound
+     - 11
+
+Run results
+^^^^^^^^^^^
+
+The table gives one run of ``formal/run.sh -f formal/slb_sch_props.sby``
+with ``FORMAL_JOBS=2``, from a clean build folder, which took 39 s on this
+machine's 8 processors shared with other work at a load average of 7 to 9.
+The times include the seconds in which Yosys reads and prepares the
+harness.
+
+.. list-table:: Scheduler formal tasks
+   :header-rows: 1
+
+   * - task
+     - mode and engine
+     - result
+     - run time
+   * - ``sch_packets``
+     - k-induction, depth 2, bitwuzla
+     - proved
+     - 17 s
+   * - ``sch_issue``
+     - k-induction, depth 4, bitwuzla
+     - proved
+     - 4 s
+   * - ``sch_order``
+     - k-induction, depth 4, bitwuzla
+     - proved
+     - 4 s
+   * - ``sch_progress``
+     - k-induction, depth 5, bitwuzla
+     - proved
+     - 31 s
+   * - ``sch_cover``
+     - cover, depth 14, yices
+     - every cover reached
+     - 15 s
+
+With yices and an earlier, smaller set of helper invariants, the induction
+step of ``sch_packets`` and ``sch_progress`` ran 3 minutes without an
+answer, and ABC's ``pdr`` ran 4 and 6 minutes without an answer.
+Bitwuzla proved both once the helpers were complete, and the complete set
+was not tried again in yices or ``pdr``.
+The cover task takes about ten times longer in bitwuzla than in yices.
+
+Negative controls
+^^^^^^^^^^^^^^^^^
+
+``formal/controls.sh -f formal/slb_sch_props.sby -t
+formal/slb_sch_controls.tsv`` applies each row of the scheduler's table to
+its own copy of ``rtl/`` and runs the row's task from reset as a bounded
+check to the row's depth.
+The rows are deliberate test bugs, at least one for each property, and a row
+is caught only when its task ends in FAIL on the row's assertion.
+
+.. list-table:: Negative controls (deliberate test bugs,
+   ``formal/slb_sch_controls.tsv``)
+   :header-rows: 1
+
+   * - row, task, depth
+     - planted change
+     - result
+   * - ``return``, ``sch_packets``, 14
+     - ``rtl/slb_sch_port.v``: a cancelled two-packet candidate returns one
+       packet to the count
+     - caught, ``a_packets`` fails in clock 8
+   * - ``drop``, ``sch_packets``, 14
+     - ``rtl/slb_sch_queue.v``: a report accepted on lane 2 leaves the
+       outstanding count unchanged
+     - caught, ``a_grants`` fails in clock 11 (with the helper
+       ``a_open_ok``)
+   * - ``stale``, ``sch_issue``, 14
+     - ``rtl/slb_sch_port.v``: a new candidate is issued on the eligibility
+       bits of the clock before
+     - caught, ``a_issue_bits`` fails in clock 8
+   * - ``split``, ``sch_issue``, 14
+     - ``rtl/slb_sch_alloc.v``: a candidate split over the last lane issues
+       both packets
+     - caught, ``a_lanes`` fails in clock 8
+   * - ``lowest``, ``sch_order``, 14
+     - ``rtl/slb_sch_port.v``: the strict-priority pick takes the lowest
+       ready class
+     - caught, ``a_strict_order`` fails in clock 10
+   * - ``credit``, ``sch_progress``, 16
+     - ``rtl/slb_sch_port.v``: the DWRR pick in credit starts from the
+       pointer among every ready DWRR class
+     - caught, ``a_progress`` fails in clock 11
+
+All six were caught in one run with ``FORMAL_JOBS=2``, which took
+28 s.
+
+Limits
+^^^^^^
+
+* The proofs are at 2 ports by 2 classes only. The bound of
+  ``a_progress`` at more ports is argued above and checked only by
+  simulation.
+* ``a_progress`` holds for a queue without competitors in its own port, as
+  defined above. Long-run DWRR shares and shaped rates are not proved, and
+  are left to the budget tests.
+* Reports are assumed to follow the contract, so unexpected reports and
+  zero-byte reports are not in the proofs. The concurrent forms in the
+  testbench apply the acceptance rule and hold with unexpected reports too.
+* Deficits, buckets, statistics, interrupts and the register read path are
+  in the design under proof but no property reads their values, except the
+  deficit's sign and the shapers' conform bits in the ready and in-credit
+  terms.
+
+Scheduler test plan
+~~~~~~~~~~~~~~~~~~~
+
+Every test runs at 16 x 8 and at 2 x 2, and every grant of every test is
+compared with the reference model by the scoreboard and checked by the bound
+checkers, besides the checks that the tables give.
+
+The budget tests measure the figures of the scheduler's budget at
+``slb_sch_top`` and print each one beside its target on a line of the form
+``MEASURED <figure>: <value> (target <target>) PASS|FAIL``.
+A figure that misses its target fails the test.
+Every grant of these runs is also compared with the reference model by the
+scoreboard, so a figure reached with a wrong grant still fails the run.
+Expected values are the targets of the budget and the rules of the Egress
+scheduler chapter of the interface specification, never values read from
+the design.
+
+The tests share ``slb_sch_budget_base_test``.
+It keeps the chosen queues filled through the queue-manager model, counts
+normal grants, discard grants and bytes (reported bytes plus OVERHEAD) per
+queue from the grant lanes over a window of clocks, and gives each test the
+enqueue, grant and report lanes of every clock.
+Lengths are drawn from the test's own generator, so both simulators run the
+same stimulus and print the same figures.
+Reports come at the queue-manager model's latency of 1 to 29 clocks unless a
+test says otherwise.
+
+.. list-table:: Budget tests
+   :header-rows: 1
+
+   * - test
+     - figure
+     - target
+     - stimulus
+   * - ``sch_full_rate``
+     - grants per clock, and clocks with fewer than three grants, over 10,000
+       clocks
+     - 3, and 0
+     - 3 to ``NUM_PORTS`` ports from a random one, one to three backlogged
+       classes each, strict priority or DWRR, lengths 64 to 1,518 bytes
+   * - ``sch_one_port``
+     - grants per clock of one port over 3,000 clocks
+     - at least 1.5
+     - one to three backlogged classes of a random port, reset settings or
+       strict priority, lengths 64 to 1,518 bytes
+   * - ``sch_two_port_flush``
+     - grants per clock of each port over 3,000 clocks
+     - at least 1.5 each
+     - ports 0 and ``NUM_PORTS`` / 2; one flushes a backlog of one or more
+       classes as discards, the other sends 64-byte frames on one class
+   * - ``sch_first_grant``
+     - worst clocks from the enqueue to the grant over 1,000 trials
+     - at most 4
+     - one packet into an empty queue of an idle port at a random clock,
+       port and class, with one other port kept busy
+   * - ``sch_dwrr_shares``
+     - error of each DWRR queue's share of bytes against its quantum's
+       share, in percent of that share
+     - within 2
+     - two to four DWRR classes of one port with distinct quanta (600 to
+       4,000 bytes) and estimates (200 to 1,200 bytes), backlogged with random
+       lengths, at least 1,200 packets per queue; one or two strict-priority
+       classes with a packet in about 1.5 percent of clocks
+   * - ``sch_dwrr_min_quantum``
+     - grants per clock of one DWRR queue at 64-byte frames
+     - at least 1.24
+     - quantum written as 256 and as 64 (held as 256) on an unshaped port,
+       each over 2,000 clocks, then the port shaped to 400 Gb/s
+       (``0x682AAB``) over at least 40,000 clocks
+   * - ``sch_reset_values``
+     - queues granted within 1,500 clocks
+     - ``NUM_QUEUES``
+     - every queue backlogged with random lengths, no register written
+   * - ``sch_shaper_rates``
+     - error of the rate of reported bytes plus overhead against the
+       programmed rate, in percent, over 2,000 to 6,000 packets per shaper
+     - within 1
+     - queue shapers and port shapers at 1, 10, 50, 100 and 400 Gb/s, with
+       random lengths and an estimate of half or twice the mean length
+   * - ``sch_shaper_burst_one``
+     - packets granted beyond a bucket at zero, for a queue shaper and a port
+       shaper, with an exact and with a wrong estimate; bytes sent beyond
+       burst plus rate times clocks, in packets, with the exact estimate
+     - at most 4
+     - a burst of one packet, rates of 12 to 41 bytes a clock, reports 24 to
+       29 clocks after the grant, 3,000 clocks per phase
+
+.. list-table:: Functional tests
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks of its own
+   * - ``sch_random``
+     - random settings of every queue and port (strict priority or DWRR,
+       quanta, estimates, rates, bursts, shapers, overhead), six phases of
+       2,500 clocks of random traffic with random lengths, report latencies at
+       1, at 29 and drawn from 1 to 29, pauses, credit drops, flushes, register
+       writes under traffic
+     - a thousand grants or more, discard grants seen; prints picks by kind and
+       cancels
+   * - ``sch_reset_traffic``
+     - twelve resets of 1 to 8 clocks, each asserted while grants are
+       outstanding and a candidate is pending; an enqueue, a stale report and an
+       APB write in the first clock with ``ready`` high, the write set up two,
+       one or no clocks before it; every fourth reset cuts a write of OVERHEAD
+     - the enqueued packet granted three clocks after the first ready clock;
+       the write ending one clock after the first ready clock (two when set up
+       in it); ``irq`` rising in the clock computed from the write and the
+       stale report; INT_STATUS bit 1 set and the stale report's queue with
+       no reported bytes; the cut write in effect after the reset
+   * - ``sch_errors``
+     - reports without a grant, zero-byte packets, three reports of one queue
+       in one clock, clears of INT_STATUS in the clock of an event, a queue
+       filled to 65,535 with three lanes passing it, an enqueue at the maximum,
+       the overflow by the cancel of a two-packet candidate, the full queue
+       drained by discards
+     - every INT_STATUS value, ``irq`` after enabling, disabling and clearing
+       causes, the event winning over the clear, a clear without byte 0 strobed,
+       the count of 65,535 and the packets lost
+   * - ``sch_apb_map``
+     - every mapped register at its reset value, random data, ones, random
+       strobes and zeros; the minimum rules through strobes; read-only
+       registers, holes of the map, random addresses and addresses beyond the
+       configured size; STAT_CLEAR and INT_STATUS; a reset
+     - every read against a register map of the test's own, pslverr with a read
+       value of zero for unmapped addresses and on writes to read-only
+       registers, the values after the reset
+   * - ``sch_stats``
+     - traffic with flushes and pauses, random reads and writes of the
+       statistics with random strobes and values near the wrap, STAT_CLEAR, a
+       queue granted every clock while its statistics are written
+     - every statistic read against counts of the test's own, kept from the
+       grant and report lanes and the APB bus, with writes and clears under
+       the events of their clock; writes and clears that met an event counted
+   * - ``sch_config_traffic``
+     - writes under traffic of quanta, estimates, rates, bursts, strict
+       priority and DWRR, queue and port shaper enables and OVERHEAD, most on
+       queues that hold packets or grants; view reads
+     - deficit zero two clocks after a switch to strict priority, bucket full
+       two clocks after a shaper is disabled, bucket at or below a burst
+       written under it
+   * - ``sch_eligibility``
+     - directed cases on random queues: eligibility falling between the forming
+       and the issue of a candidate, flush rising on a pending candidate, flush
+       falling on a flush candidate with and without eligibility, flush and
+       eligibility both high; then random traffic with pauses, credit drops,
+       flushes and eligibility dropped on queues with pending candidates
+     - for every directed case the grants and their discard bit on the lanes
+       three clocks after the enqueue, and a cancel counted by the model where
+       none is granted; cancels seen in the random phase
+   * - ``sch_strict_priority``
+     - one strict-priority and one DWRR class at least on every port, random
+       others, shapers, three phases of traffic with pauses, queues switched
+       between strict priority and DWRR between phases
+     - after every clock, on the model's state before that clock: no DWRR
+       candidate formed while a strict-priority queue of the port was ready, and
+       every strict candidate of the highest ready class; every normal grant
+       traced from the grant log to the candidate it came from, and no DWRR
+       grant from a candidate formed beside a ready strict-priority queue
+
+Notes on the budget measurements
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The fed queues of ``sch_full_rate`` and ``sch_one_port`` are held ineligible
+until their first packets are presented.
+At three grants a clock the three enqueue lanes carry only what the grants
+take, so a backlog still waiting for a lane would never reach the scheduler.
+
+In ``sch_full_rate`` each DWRR queue has an estimate of 1,538 bytes (the
+longest packet with its overhead, so every report credits the deficit) and a
+quantum of four estimates.
+The pick after a two-packet candidate that was split over the last lane sees
+three estimates charged against one round, so a quantum of two estimates can
+leave the port without a candidate for a clock.
+With two ports, as at 2 x 2, that showed as 2.966 grants per clock.
+This follows from the rules of Picking a candidate, and the specification
+promises three lanes only while three or more ports hold issuable
+candidates.
+At 2 x 2 the test runs with the two ports that exist, and the rule for two
+ports with two-packet candidates gives the same three grants a clock.
+
+``sch_first_grant`` keeps one other port busy with two-packet candidates,
+which leave at least one lane free, so the target holds beside it.
+The specification gives *c* + 3 for this case, and every trial so far took
+three clocks.
+
+In ``sch_dwrr_min_quantum`` on the shaped port, 400 Gb/s allows at most
+``0x682AAB`` / 65,536 / 84 = 1.24008 packets of 84 bytes a clock, so the
+figure lies within 0.0001 of the target by construction.
+The estimate is set to 84 bytes there, so that no report corrects a charge,
+and the window runs from the first grant after a clock without one to
+another such grant at least 40,000 clocks later.
+At such a grant the pick saw the bucket in (0, 2 x RATE], because a deficit
+below minus one quantum holds the pick for one clock, so a correct port shows
+at least 1.24008 - 2 x 1.24008 / 40,000 = 1.24002.
+A window of 20,000 clocks was too short for that bound and gave 1.23998 at
+seed 3, a fault of the measurement and not of the design.
+
+``sch_shaper_rates`` sets OVERHEAD to 4 and draws lengths per rate so that
+every shaper sends about 0.1 packets a clock (1 Gb/s about 0.03): 1 to 8
+bytes at 1 Gb/s, 1 to 40 at 10 Gb/s, 16 to 200 at 50 Gb/s, 64 to 400 at
+100 Gb/s and 64 to 1,500 at 400 Gb/s.
+Each burst holds the longest packet and four estimates, because a report
+of an estimate above the length credits the bucket later, and a burst below
+those credits would cut them and lower the rate.
+The packets that the full bucket lets through are skipped, and the window
+runs from grant to grant over 2,000 packets at 1 Gb/s, 4,000 at 10 to
+100 Gb/s and 6,000 at 400 Gb/s, which fit in the time that 1 Gb/s needs.
+With ports enough (10 or more) all ten shapers run at once on their own
+ports.
+With fewer, each phase gives every port either one port shaper or as many
+queue shapers as it has classes, so 2 x 2 takes four phases.
+
+In ``sch_shaper_burst_one`` the bucket of the Shapers section is computed
+by the test from the lanes: a grant on the lanes at *g* was issued at
+*g* - 1, and a report presented at *g* - 2 was applied then.
+A run of packets beyond the bucket at zero starts with the issue after which
+the bucket is at or below zero and ends when the bucket is above zero again.
+The bound of four packets is the specification's (Shapers).
+With the exact estimate the test also takes the most bytes that any run of
+clocks sent beyond burst plus rate times clocks, from the grant lanes alone.
+With a wrong estimate that excess is printed and not checked, because the
+specification bounds it only by the unanswered grants times the error of the
+estimate.
+
+Scheduler run results
+~~~~~~~~~~~~~~~~~~~~~
+
+The regression below was run with ``make test-sch`` and a test list of these
+rows, in both simulators, with the RTL and the testbench of the time: every
+test of the plan at seed 1 at 16 x 8 and at 2 x 2, ``sch_reset_values`` also
+at seeds 3, 4, 9 and 10 at 2 x 2 and seed 3 at 16 x 8, and ``sch_random`` at
+seed 2 at 16 x 8 and seed 3 at 2 x 2.
+All 82 runs passed, with no scoreboard error and no failed property.
+The RTL of ``slb_sch_queue`` and ``slb_sch_shaper`` changed while the
+regression ran, so some runs of the second simulator, which compiles each
+run, used later RTL than the Verilator build.
+Both simulators gave the same budget figures and the same cover tallies in
+every run of that regression.
+The figures were those of the table below, from the budget tests' own runs,
+except 1.24006 for ``sch_dwrr_min_quantum`` on the 400G-shaped port at both
+sizes, and worst rate errors of -0.36 percent at 16 x 8 and -0.39 percent at
+2 x 2 for ``sch_shaper_rates``, both within their targets and with the test
+files as they stood at that later run.
+
+Figures of seed 1, identical in both simulators (``make test TEST=<test>
+SEED=1``, and with ``PORTS=2 PRIOS=2`` for 2 x 2).
+
+.. list-table:: Budget figures
+   :header-rows: 1
+
+   * - test
+     - figure
+     - 16 x 8
+     - 2 x 2
+     - target
+   * - ``sch_full_rate``
+     - grants per clock
+     - 3.000
+     - 3.000
+     - 3
+   * - ``sch_one_port``
+     - grants per clock
+     - 2.000
+     - 1.906
+     - at least 1.5
+   * - ``sch_two_port_flush``
+     - grants per clock, flushing port and sending port
+     - 1.500, 1.500
+     - 1.500, 1.500
+     - at least 1.5 each
+   * - ``sch_first_grant``
+     - worst clocks to grant
+     - 3
+     - 3
+     - at most 4
+   * - ``sch_dwrr_shares``
+     - worst share error, percent
+     - -0.33
+     - -0.20
+     - within 2
+   * - ``sch_dwrr_min_quantum``
+     - grants per clock at 256, at 64 written, on the 400G-shaped port
+     - 2.000, 2.000, 1.24008
+     - 2.000, 2.000, 1.24008
+     - at least 1.24
+   * - ``sch_reset_values``
+     - queues served
+     - 128 of 128
+     - 4 of 4
+     - every queue
+   * - ``sch_shaper_rates``
+     - worst rate error of the ten shapers, percent
+     - -0.28 (queue, 1 Gb/s)
+     - -0.63 (queue, 400 Gb/s)
+     - within 1
+   * - ``sch_shaper_burst_one``
+     - packets beyond the bucket at zero; bytes beyond burst plus rate, in
+       packets
+     - 4; 3.48
+     - 4; 3.37
+     - at most 4
+
+.. list-table:: Clocks and run times of seed 1 (Verilator with coverage, second simulator with its compile, on a shared machine)
+   :header-rows: 1
+
+   * - test
+     - clocks 16 x 8
+     - Verilator s
+     - second s
+     - clocks 2 x 2
+     - Verilator s
+     - second s
+   * - ``sch_shaper_rates``
+     - 66,346
+     - 48
+     - 202
+     - 119,001
+     - 7
+     - 8
+   * - ``sch_dwrr_min_quantum``
+     - 25,174
+     - 15
+     - 120
+     - 24,802
+     - 2
+     - 4
+   * - ``sch_first_grant``
+     - 11,483
+     - 7
+     - 84
+     - 11,129
+     - 1
+     - 4
+   * - ``sch_full_rate``
+     - 10,722
+     - 8
+     - 76
+     - 10,088
+     - 1
+     - 6
+   * - ``sch_dwrr_shares``
+     - 6,465
+     - 5
+     - 38
+     - 2,321
+     - 0
+     - 3
+   * - ``sch_shaper_burst_one``
+     - 6,833
+     - 5
+     - 20
+     - 6,478
+     - 1
+     - 5
+   * - ``sch_two_port_flush``
+     - 4,532
+     - 4
+     - 21
+     - 3,499
+     - 0
+     - 3
+   * - ``sch_one_port``
+     - 3,470
+     - 3
+     - 18
+     - 3,072
+     - 0
+     - 4
+   * - ``sch_reset_values``
+     - 2,265
+     - 4
+     - 40
+     - 1,565
+     - 0
+     - 4
+
+The Verilator build of the testbench took 364 s at 16 x 8 with two jobs.
+The runner rounds to whole seconds, so 0 means under one second.
+Without coverage and on a quieter machine the same runs took far less
+(``sch_shaper_rates`` at 16 x 8 took 10 to 17 s in Verilator and 19 to 32 s
+in the second simulator).
+
+Over these runs 49 of the 52 cover points were hit, in both simulators, and
+the tally printed by a run agrees with Verilator's coverage data of the same
+run for every point (compared for ``sch_random`` at seed 1 at 16 x 8).
+
+Known limits
+^^^^^^^^^^^^
+
+* The rate windows of ``sch_shaper_rates`` are not aligned to the bucket,
+  so a window can end with up to four estimates charged ahead of the
+  reports. With an estimate of twice the mean at 400 Gb/s this gave errors of
+  -0.63 to -0.73 percent over 2,000 packets with a burst of one packet, part
+  of it credits cut at the burst. The burst of four estimates and the longer
+  windows were chosen for that.
+* ``sch_first_grant`` covers an idle port beside at most one busy port.
+  With three busy ports ahead of it in the walk the lanes are taken, the
+  specification makes no promise, and the case is not measured.
+* ``sch_dwrr_shares`` has no strict-priority class at 2 x 2, because both
+  classes are needed for two DWRR shares.
+* The bucket that ``sch_shaper_burst_one`` counts against is the test's own
+  reading of the Shapers section, not the reference model's.
+* The tests print clocks. Wall time is taken by the test runner.
+* The three cover points that every run missed are listed under Scheduler
+  cover points.
+* A run in the second simulator in which a bound checker fails can still
+  print ``TEST PASSED``, and only its exit status of 1 makes the runner count
+  the failure.
