@@ -30,10 +30,14 @@ endif
 %-sch: TB_LIST = dv/sch/slb_sch_tb.f
 %-sch: TEST_LIST = dv/sch/tests.list
 %-sch: BLOCK_BUILD = $(BUILD)/sch
-# CI builds the scheduler's testbench on fewer processors, so that its builds
-# and the engine's full-size build do not run out of memory together
+# CI builds and runs the scheduler's tests on fewer processors, so that they
+# and the engine's full-size build and runs do not run out of memory together
 SCH_BUILD_JOBS ?= $(shell nproc)
 %-sch: BUILD_JOBS = $(SCH_BUILD_JOBS)
+ifndef SCH_JOBS
+SCH_JOBS := $(JOBS)
+endif
+%-sch: JOBS = $(SCH_JOBS)
 
 # a test or unit name tells its block, and the blocks that a target runs on
 block_of = $(if $(filter sch_% slb_sch_%,$(1)),sch,engine)
