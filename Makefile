@@ -37,7 +37,7 @@ SCH_BUILD_JOBS ?= $(shell nproc)
 ifndef SCH_JOBS
 SCH_JOBS := $(JOBS)
 endif
-%-sch: JOBS = $(SCH_JOBS)
+%-sch: override JOBS = $(SCH_JOBS)
 
 # a test or unit name tells its block, and the blocks that a target runs on
 block_of = $(if $(filter sch_% slb_sch_%,$(1)),sch,engine)
