@@ -3279,6 +3279,50 @@ test says otherwise.
        traced from the grant log to the candidate it came from, and no DWRR
        grant from a candidate formed beside a ready strict-priority queue
 
+Corner tests
+^^^^^^^^^^^^
+
+Two directed tests drive corners of the Egress scheduler chapter that the
+random and budget tests reach rarely or never.
+Every grant, ``pready``, ``irq`` and APB read of these runs is compared with
+the reference model by the scoreboard, and each test also asserts the
+outcomes that the chapter states, computed from the pins and the rules alone.
+Ports and classes are drawn from the configured size, so both tests run at
+16 x 8 and at 2 x 2.
+
+``sch_bucket_zero`` sets a queue shaper to rate 0 and burst 1,024 bytes, with
+an estimate of 1,024 bytes and packets of 1,004 bytes, so that with the reset
+OVERHEAD of 20 one grant takes the bucket from full to exactly zero.
+Q_BUCKET must then read zero, and a second packet must wait 300 clocks
+without a grant because a bucket of zero does not conform.
+A rate of one fraction bit is then written, and the queue must be granted
+exactly four clocks after the write ends, while the bucket still reads zero
+whole bytes.
+The same is done with a port shaper and two classes of the port, where a
+queue of another port must be served meanwhile, the strict-priority class
+must be granted four clocks after the rate write and the DWRR class one clock
+later, because that pick sees the bucket before the first charge.
+
+``sch_corners`` runs four cases in turn.
+Statistic writes (all bytes, two bytes, the maximum of a grant, discard and
+byte count) and STAT_CLEAR, with and without byte 0, are repeated until each
+ends in a clock with an event on the written statistic, and every statistic
+read is compared with a value followed from the grant and report lanes.
+With reports held back by the test, a strict-priority queue and then a
+flushed queue must stop at 64 to 67 outstanding grants, stay stopped when
+released reports bring the count to exactly 64, and resume with a grant
+four clocks after the report that brings it to 63 is presented.
+A queue held ineligible is filled to 65,535 packets, and one-clock
+eligibility pulses form two-packet candidates that are cancelled, with no
+packet, one packet before the cancel and three packets in the clock of the
+cancel, so that the returned packets reach exactly 65,535 with no event and
+then pass it, with INT_STATUS, ``irq`` and Q_STATE checked after each.
+Last, ``psel`` and ``penable`` are held high by the test through three
+resets under traffic (a Q_STATE read begun before the reset, a statistic
+read begun in reset and an OVERHEAD write), and each transfer must have its
+first access clock at the first clock with ``ready`` high and ``pready`` in
+the next, the reads must return zero and the write must read back.
+
 Notes on the budget measurements
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -3495,6 +3539,12 @@ SEED=1``, and with ``PORTS=2 PRIOS=2`` for 2 x 2).
      - 1,565
      - 0
      - 4
+
+The corner tests came after the runs of this table.
+Run alone on the loaded machine, ``sch_corners`` took 15 to 16 s in
+Verilator and 71 to 109 s in the second simulator at 16 x 8, and
+``sch_bucket_zero`` 1 s and 10 to 14 s, with seeds 1 to 3 passing at both
+sizes.
 
 The Verilator build of the testbench took 364 s at 16 x 8 with two jobs.
 The runner rounds to whole seconds, so 0 means under one second.
