@@ -8,20 +8,8 @@ class slb_sch_corners_test extends slb_sch_base_test;
   longint grant_clocks[][$];
   longint last_grant[];
 
-  // statistics by kind * num_queues + q, at the clock of the last sample
-  bit [31:0] stat_value[];
-  bit [31:0] stat_before[];
-  bit tracking;
-  slb_sch_report reports_last[$];
-  slb_sch_report reports_before[$];
-  bit write_last;
-  bit [15:0] write_addr;
-  bit [31:0] write_data;
-  bit [3:0] write_strb;
-  longint access_start = -1;
-  int stat_reads;
-  int stat_errors;
-  bit write_met_event;
+  // statistics followed from the pins
+  slb_sch_stat_tracker stats;
 
   // an APB transfer driven on the pins by the test, over the env's master
   bit apb_hold;
@@ -46,8 +34,7 @@ class slb_sch_corners_test extends slb_sch_base_test;
     watchdog_clocks = 150000;
     grant_clocks = new[num_queues];
     last_grant = new[num_queues];
-    stat_value = new[3 * num_queues];
-    stat_before = new[3 * num_queues];
+    stats = new(env);
     foreach (last_grant[q]) last_grant[q] = -1;
   endfunction
 
@@ -72,15 +59,6 @@ class slb_sch_corners_test extends slb_sch_base_test;
     return total;
   endfunction
 
-  function int stat_index(bit [15:0] addr);
-    int offset = int'(addr);
-    for (int kind = 0; kind < 3; kind++) begin
-      int base = int'(stat_reg(kind, 0));
-      if (offset >= base && offset < base + 4 * num_queues) return kind * num_queues + (offset - base) / 4;
-    end
-    return -1;
-  endfunction
-
   task expect_register(bit [15:0] addr, bit [31:0] want, string what);
     bit [31:0] data;
     reg_read(addr, data);
@@ -96,67 +74,9 @@ class slb_sch_corners_test extends slb_sch_base_test;
         grant_clocks[env.qm.last_grants[i].queue].push_back(env.qm.last_grants[i].clock);
         last_grant[env.qm.last_grants[i].queue] = env.qm.last_grants[i].clock;
       end
-      if (tracking) track_stats();
       if (apb_hold) watch_held_transfer();
     end
   endtask
-
-  // The statistics from the pins: grants on the lanes at s were issued at
-  // s - 1, and reports presented at s - 2 were applied at s - 1.
-  function void track_stats();
-    bit [31:0] events[int];
-    int write_index;
-
-    foreach (env.qm.last_grants[i]) begin
-      int index = (env.qm.last_grants[i].discard ? num_queues : 0) + env.qm.last_grants[i].queue;
-      events[index] = (events.exists(index) ? events[index] : 0) + 1;
-    end
-    foreach (reports_before[i]) begin
-      if (!reports_before[i].discard) begin
-        int index = 2 * num_queues + reports_before[i].queue;
-        events[index] = (events.exists(index) ? events[index] : 0) + 32'(reports_before[i].bytes);
-      end
-    end
-
-    stat_before = stat_value;
-    write_index = stat_index({write_addr[15:2], 2'b00});
-    if (write_last && write_index >= 0) begin
-      for (int b = 0; b < 4; b++) if (write_strb[b]) stat_value[write_index][b*8+:8] = write_data[b*8+:8];
-      write_met_event = events.exists(write_index);
-    end
-    if (write_last && {write_addr[15:2], 2'b00} == ADDR_STAT_CLEAR) begin
-      if (write_strb[0] && write_data[0]) foreach (stat_value[i]) stat_value[i] = 0;
-      write_met_event = events.size() > 0;
-    end
-    foreach (events[index]) stat_value[index] += events[index];
-
-    // a read returns the value of its first access clock
-    if (vif.psel === 1'b1 && vif.penable === 1'b1 && access_start < 0) access_start = now();
-    if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1) begin
-      int index = stat_index(vif.paddr);
-      if (!vif.pwrite && !vif.pslverr && index >= 0) begin
-        stat_reads++;
-        if (access_start != now() - 1) begin
-          stat_errors++;
-          $display("[%0d] %s: read of 0x%04h ended %0d clocks after its first access", now(), name, vif.paddr,
-                   now() - access_start);
-        end else if (vif.prdata !== stat_before[index]) begin
-          stat_errors++;
-          $display("[%0d] %s: statistic 0x%04h reads 0x%08h, 0x%08h expected", now(), name, vif.paddr, vif.prdata,
-                   stat_before[index]);
-        end
-      end
-      access_start = -1;
-    end
-
-    write_last = vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1 &&
-        vif.pslverr !== 1'b1;
-    write_addr = vif.paddr;
-    write_data = vif.pwdata;
-    write_strb = vif.pstrb;
-    reports_before = reports_last;
-    reports_last = env.qm.last_reports;
-  endfunction
 
   function void watch_held_transfer();
     if (vif.rst_n !== 1'b1) seen_reset = 1;
@@ -222,10 +142,10 @@ class slb_sch_corners_test extends slb_sch_base_test;
     bit met = 0;
     bit [31:0] value;
     for (int tries = 0; tries < 8 && !met; tries++) begin
-      write_met_event = 0;
+      stats.last_write_met = 0;
       reg_write(addr, data, strb);
       clocks(2);
-      met = write_met_event;
+      met = stats.last_write_met;
       reg_read(read_addr, value);
     end
     check(met, $sformatf("%s never met an event in its clock", what));
@@ -262,10 +182,10 @@ class slb_sch_corners_test extends slb_sch_base_test;
       reg_read(stat_reg(kind, flushed_queue), data);
     end
     clocks(2);
-    tracking = 0;
-    $display("%s: %0d statistic reads compared with the pins", name, stat_reads);
-    check(stat_errors == 0, $sformatf("%0d statistic reads differ from the pins", stat_errors));
-    check(stat_reads >= 13, $sformatf("only %0d statistic reads compared", stat_reads));
+    stats.stop = 1;
+    $display("%s: %0d statistic reads compared with the pins", name, stats.reads);
+    check(stats.read_errors == 0, $sformatf("%0d statistic reads differ from the pins", stats.read_errors));
+    check(stats.reads >= 13, $sformatf("only %0d statistic reads compared", stats.reads));
   endtask
 
   // The queue stops at OUT_LIMIT outstanding grants with reports held back.
@@ -432,8 +352,8 @@ class slb_sch_corners_test extends slb_sch_base_test;
       watch();
       drive_held_transfer();
       feeder();
+      stats.run();
     join_none
-    tracking = 1;
     stat_writes();
     wait_idle();
     outstanding_limit(0);

@@ -14,6 +14,11 @@ class slb_sch_stat_tracker;
   bit [31:0] write_data;
   bit [3:0] write_strb;
 
+  // whether the last write or STAT_CLEAR ended in a clock with an event on
+  // what it writes, and the first access clock of the transfer on the pins
+  bit last_write_met;
+  longint access_start = -1;
+
   int reads;
   int read_errors;
   int writes;
@@ -48,18 +53,25 @@ class slb_sch_stat_tracker;
       @(env.clock_sampled);
 
       // a read ending now returns the value of its first access clock, the clock before
-      if (vif.psel && vif.penable && vif.pready && !vif.pwrite && !vif.pslverr) begin
+      if (vif.psel === 1'b1 && vif.penable === 1'b1 && access_start < 0) access_start = env.clock;
+      if (vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1) begin
         int index = index_of(vif.paddr);
-        if (index >= 0) begin
+        if (!vif.pwrite && !vif.pslverr && index >= 0) begin
           reads++;
-          if (vif.prdata !== value[index]) begin
+          if (access_start != env.clock - 1) begin
+            read_errors++;
+            $display("[%0d] stats: read of 0x%04h ended %0d clocks after its first access", env.clock, vif.paddr,
+                     env.clock - access_start);
+          end else if (vif.prdata !== value[index]) begin
             read_errors++;
             $display("[%0d] stats: read of 0x%04h gave 0x%08h, 0x%08h expected", env.clock, vif.paddr, vif.prdata,
                      value[index]);
           end
         end
+        access_start = -1;
       end
-      write_now = vif.psel && vif.penable && vif.pready && vif.pwrite && !vif.pslverr;
+      write_now = vif.psel === 1'b1 && vif.penable === 1'b1 && vif.pready === 1'b1 && vif.pwrite === 1'b1 &&
+          vif.pslverr !== 1'b1;
       addr_now = vif.paddr;
       data_now = vif.pwdata;
       strb_now = vif.pstrb;
@@ -83,12 +95,16 @@ class slb_sch_stat_tracker;
         int index = index_of({write_addr[15:2], 2'b00});
         for (int b = 0; b < 4; b++) if (write_strb[b]) value[index][b*8+:8] = write_data[b*8+:8];
         writes++;
-        if (events.exists(index)) writes_with_event++;
+        last_write_met = events.exists(index);
+        if (last_write_met) writes_with_event++;
       end
-      if (write_last && {write_addr[15:2], 2'b00} == ADDR_STAT_CLEAR && write_strb[0] && write_data[0]) begin
-        foreach (value[i]) value[i] = 0;
-        clears++;
-        if (events.size() > 0) clears_with_event++;
+      if (write_last && {write_addr[15:2], 2'b00} == ADDR_STAT_CLEAR) begin
+        last_write_met = events.size() > 0;
+        if (write_strb[0] && write_data[0]) begin
+          foreach (value[i]) value[i] = 0;
+          clears++;
+          if (last_write_met) clears_with_event++;
+        end
       end
       foreach (events[index]) value[index] += events[index];
 
