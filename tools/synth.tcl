@@ -49,6 +49,10 @@ synthesize {*}$stages
 report_results > $out_dir/results.txt
 report_checks -path_count 1000000 -format end > $out_dir/endpoints.txt
 report_checks -path_count 10 > $out_dir/paths.txt
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+report_checks -from $data_inputs -path_count 1000000 -format end > $out_dir/inputs.txt
+report_checks -from $data_inputs -path_count 1 > $out_dir/input_path.txt
+report_checks -to [all_outputs] -path_count 1 > $out_dir/output_path.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
 report_self_check > $out_dir/self_check.txt

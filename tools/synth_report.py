@@ -173,6 +173,26 @@ def main():
         for (first, last), (slack, start, end) in sorted(stages.items(), key=lambda item: item[1][0]):
             print(f"    {first:>3} -> {last:<3} {slack:9.1f}  {start}  ->  {end}")
 
+    # paths that start at an input port, whatever their worst start per endpoint
+    inputs = []
+    for line in read(folder, "inputs.txt").splitlines():
+        if not line.startswith("Endpoint"):
+            continue
+        match = pattern.match(line)
+        if not match:
+            fail(f"cannot parse input path line: {line}")
+        inputs.append((float(match.group(2)), match.group(3), match.group(1)))
+    if not inputs:
+        fail("no paths from input ports in inputs.txt")
+    inputs.sort()
+    worst_start = {}
+    for slack, start, end in inputs:
+        worst_start.setdefault(base(start), (slack, end))
+    print(f"\nfrom input ports: {len(inputs)} endpoints, "
+          f"{sum(1 for slack, _, _ in inputs if slack < 0)} with negative slack")
+    for start, (slack, end) in sorted(worst_start.items(), key=lambda item: item[1][0])[:PATHS_PER_UNIT]:
+        print(f"  {slack:9.1f}  {start}  ->  {base(end)}")
+
     if missed:
         print("\nthe clock is not met by the layout estimate")
         sys.exit(1)
