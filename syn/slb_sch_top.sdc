@@ -19,6 +19,14 @@ set_input_delay -min $in_min -clock clk $inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
+# neighbour's driver and load
+# Every input is driven by a BUFx2, the small buffer that the buffer, MAC or
+# scheduler partition places at its own output, so the input budget is spent on
+# a real slew into this block's fan-out. Every output drives 5 fF, four gate
+# inputs of about 0.6 fF and 15 um of signal wire at 0.17 fF a micron.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 5 [all_outputs]
+
 # rst_n is released through the two-flop synchronizer, so no path from the
 # port is timed
 set_false_path -from [get_ports rst_n]
