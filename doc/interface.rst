@@ -51,6 +51,14 @@ pending request, drops a MAC Control frame partly received, and sets every
 register to its reset value.
 Requests in flight when reset is asserted get no response.
 
+Because the counters and credits restart at zero, the packet buffer and the
+MACs' TX FIFOs must be reset or emptied with the engine, and no credit return
+may be outstanding once ``ready`` rises.
+Otherwise the counters no longer match the buffer, and the returns of cells
+sent before the reset repay new consumption.
+The pause timers restart with the engine as well, so a class that its
+partner had paused can send until the partner's next frame.
+
 The block has one clock domain, so a reset of the block is the only reset.
 
 Top-level ports
@@ -377,8 +385,8 @@ PG was presented at clocks *c - 3* to *c*.
 Every shared cell therefore leaves the pool it entered.
 
 The response carries ``admit``, the bucket and the reason.
-A dropped request on a lossless PG with reason 3 or 5 latches the lossless-drop
-interrupt cause.
+A dropped request on a PG that is lossless in the set that the request uses,
+with reason 3 or 5, latches the lossless-drop interrupt cause.
 
 Release
 -------
@@ -475,8 +483,10 @@ Each port keeps a gap counter and a refresh counter, both zero after reset.
 At a clock *c* with a frame taken, the gap counter loads the MinGap of clock
 *c* and, when the frame carried an XOFF, the refresh counter loads the
 PauseTime of clock *c* divided by two, rounded down.
-At other clocks the gap counter counts down by one and the refresh counter by
-the port's quanta of the clock, both stopping at zero.
+At other clocks the gap counter counts down by one.
+In every clock in which it does not load, the refresh counter counts down by
+the port's quanta of the clock.
+Both stop at zero.
 
 The request of a port at clock *c + 1* is computed from the PG states,
 levels, thresholds and commits of clock *c*, and from the flags, gap counter
@@ -522,6 +532,10 @@ An XON bit at clock *c + 1* implies that the PG's level in C(c + 1) is at or
 below the XonThreshold of clock *c*.
 
 PauseTime must be 2 or more.
+MinGap must not exceed the clocks that PauseTime / 2 quanta take at the speed
+of the port mode (49 clocks for a PauseTime of 20 at 50G), because a refresh
+waits for the gap, and a longer gap lets the partner's pause run out while
+the PG is still XOFF.
 A PG that a commit makes lossy while in XOFF leaves XOFF without an owed XON,
 so its partner's pause runs out by the partner's timer.
 
@@ -556,6 +570,10 @@ A frame is the sequence of beats up to and including the beat with
 interleaved.
 The first beat taken after ``ready`` rises starts a frame.
 
+The port takes packed frames only: in every frame the bytes with
+``rx_tkeep`` set come first, so null bytes may only follow its last data
+byte, and beats with no byte set may end it.
+A frame with a null byte before a data byte is not supported.
 Byte *i* of a frame is ``rx_tdata[8*(i mod 8) +: 8]`` of its beat *i* / 8,
 whatever ``rx_tkeep`` says.
 The frame's length L is the number of ``rx_tkeep`` bits set over all its
@@ -757,10 +775,14 @@ that ends with ``pslverr`` returns zero.
 The map has room for at most 16 ports and 8 priorities, and PORT_ENABLE,
 COMMIT, RX_MODE and WM_CLEAR use only the bits of the configured ports and
 indices.
-At a reduced size every address and bit keeps its full-size position, and
-the bits of ports at or above ``NUM_PORTS`` and of priorities at or above
-``NUM_PRIOS`` read zero and ignore writes (in PORT_ENABLE, RX_MODE,
-PFC_STATE and PAUSE_STATE, for example).
+At a reduced size the threshold banks and every per-port and per-priority
+bit keep their full-size positions, and the bits of ports at or above
+``NUM_PORTS`` and of priorities at or above ``NUM_PRIOS`` read zero and
+ignore writes (in PORT_ENABLE, RX_MODE, PFC_STATE and PAUSE_STATE, for
+example).
+The tables indexed by PG or queue (counters, watermarks, CRD_USED and the
+statistics) take the index of the configured size, so at 2 x 2 PG 3 is at
+0x8060.
 
 Per-port shadow banks
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1436,7 +1458,7 @@ grants* when f\ :sub:`q`\ (c) = 0 and e\ :sub:`q`\ (c) = 1, and is
 A cancelled candidate's packets return to N\ :sub:`q` at *c* + 1.
 How the candidate was picked does not matter, so a candidate picked for a
 flush whose flush bit has fallen is issued as normal grants when its queue is
-eligible.
+eligible, whatever its shapers and the strict-priority queues of its port.
 
 The grant pointer walks the ports in the order A, A + 1, and so on,
 wrapping at ``NUM_PORTS``, with three lanes.
@@ -1534,6 +1556,8 @@ bucket at zero, the candidate issued in the clock in which the bucket falls
 to zero or below and the candidate picked in that clock, each of two
 packets, and each report then corrects its packet's charge from the estimate
 to its length.
+A candidate picked for a flush is outside this bound, because a flush pick
+reads no shaper (see Issue and grant lanes).
 
 Registers
 ~~~~~~~~~
@@ -1765,7 +1789,11 @@ Under these rules:
 
 * a packet enqueued at *c* into an empty ready queue of a port with no
   candidate is granted at *c* + 3, when the ports ahead of it in the walk at
-  *c* + 2 leave it a lane;
+  *c* + 2 leave it a lane and the queue is a strict-priority queue or a DWRR
+  queue whose deficit plus quantum is above zero;
+* a DWRR queue in debt waits for the rounds that repay it, one a clock, so
+  with a deficit D it is granted at *c* + 2 + *j* at the earliest, where *j*
+  is the smallest count with D + *j* x quantum above zero;
 * a single port can be granted two packets every clock, and three lanes are
   granted every clock while three or more ports hold issuable candidates;
 * a port whose ready queues are all DWRR queues holds a candidate in every
