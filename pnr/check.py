@@ -5,6 +5,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+SIDES = ("input", "output")
 
 
 def fail(message):
@@ -25,7 +26,11 @@ def signoff(folder):
         fail("6_signoff.rpt is cut short")
     routing = {}
     timing = {}
+    worst = {}
     paths = []
+    ports = {}
+    driver = []
+    load = []
     section = None
     patterns = {
         "routing": [
@@ -36,8 +41,18 @@ def signoff(folder):
         "timing": [
             (r"^corner (\S+) (setup|hold) worst (-?[\d.]+|-?inf) failing (\d+)$",
              lambda m: timing.__setitem__((m[1], m[2]), (float(m[3]), int(m[4])))),
+            (r"^worst (\S+) (setup|hold) (-?[\d.]+) (\S+) (\S+)$",
+             lambda m: worst.__setitem__((m[1], m[2]), (float(m[3]), m[4], m[5]))),
             (r"^path (\S+) (setup|hold) (-?[\d.]+) (\S+) (\S+)$",
              lambda m: paths.append((m[1], m[2], float(m[3]), m[4], m[5]))),
+        ],
+        "ports": [
+            (r"^port (\S+) (setup|hold) (input|output) (-?[\d.]+) (\S+) (\S+)$",
+             lambda m: ports.__setitem__((m[1], m[2], m[3]), (float(m[4]), m[5], m[6]))),
+            (r"^driver (\S+) (\S+) slew ([\d.]+) loads (\d+)$",
+             lambda m: driver.append((m[1], m[2], float(m[3]), int(m[4])))),
+            (r"^load (\S+) (\S+) port ([\d.]+) total ([\d.]+)$",
+             lambda m: load.append((m[1], m[2], float(m[3]), float(m[4])))),
         ],
     }
     for line in lines[:-1]:
@@ -58,9 +73,14 @@ def signoff(folder):
             fail(f"6_signoff.rpt: no '{key}' in the routing section")
     for corner in CORNERS:
         for check in CHECKS:
-            if (corner, check) not in timing:
+            if (corner, check) not in timing or (corner, check) not in worst:
                 fail(f"6_signoff.rpt: no {check} figures at corner {corner}")
-    return routing, timing, paths
+            for side in SIDES:
+                if (corner, check, side) not in ports:
+                    fail(f"6_signoff.rpt: no {check} path at an {side} port at corner {corner}")
+    if not driver or not load:
+        fail("6_signoff.rpt: no driver or load figures of the ports")
+    return routing, timing, worst, paths, ports, driver[0], load[0]
 
 
 def router_drc(folder):
@@ -83,7 +103,7 @@ def main():
     if len(sys.argv) != 2:
         fail("usage: python3 pnr/check.py REPORTS_DIR")
     folder = Path(sys.argv[1])
-    routing, timing, paths = signoff(folder)
+    routing, timing, worst, paths, ports, driver, load = signoff(folder)
     violations = router_drc(folder)
     passed = True
 
@@ -96,10 +116,29 @@ def main():
 
     for corner in CORNERS:
         for check in CHECKS:
-            worst, failing = timing[(corner, check)]
-            print(f"{corner} {check}: worst slack {worst:.1f} ps, {failing} endpoints failing")
-            if worst < 0 or failing:
+            slack, failing = timing[(corner, check)]
+            print(f"{corner} {check}: worst slack {slack:.1f} ps, {failing} endpoints failing")
+            if slack < 0 or failing:
                 passed = False
+
+    print("\nworst paths (corner, check, paths, slack ps, start, end)")
+    for corner in CORNERS:
+        for check in CHECKS:
+            rows = [("all", *worst[(corner, check)])]
+            rows += [(f"{side} port", *ports[(corner, check, side)]) for side in SIDES]
+            for paths_from, slack, start, end in rows:
+                print(f"  {corner} {check:5} {paths_from:11} {slack:8.1f}  {start}  ->  {end}")
+                if slack < 0:
+                    passed = False
+
+    # an ideal driver gives a slew of zero and an unloaded port no capacitance
+    corner, port, slew, loads = driver
+    print(f"\n{corner} input {port}: slew {slew:.1f} ps, {loads} loads")
+    corner, port, port_load, total = load
+    print(f"{corner} output {port}: port load {port_load:.2f} fF, net total {total:.2f} fF")
+    if slew <= 0 or port_load <= 0:
+        print("the driving cell or the load of the constraints is missing")
+        passed = False
 
     if paths:
         print("\nfailing paths (corner, check, slack ps, unit of the end, start, end)")
