@@ -126,8 +126,17 @@ module slb_sch_queue (
   wire [LOW_SUM_W-1:0] queue_count_low;
   wire queue_count_top;
 
-  assign queue_count_sum = queue_count + {{(COUNT_W - ENQ_COUNT_W) {1'b0}}, queue_enq_count} +
-      {{(COUNT_W - PKTS_W) {1'b0}}, give_back} - {{(COUNT_W - PKTS_W) {1'b0}}, take};
+  // The lanes move the count by -2 to +5, so only the low bits wait for them, and
+  // the upper bits are selected from copies formed from the register alone.
+  wire [COUNT_W-LOW_W-1:0] queue_count_high = queue_count[COUNT_W-1:LOW_W];
+  wire [COUNT_W-LOW_W-1:0] queue_count_high_up = queue_count_high + 1'b1;
+  wire [COUNT_W-LOW_W-1:0] queue_count_high_down = queue_count_high - 1'b1;
+
+  assign queue_count_sum = {
+    queue_count_low[LOW_SUM_W-1] ? queue_count_high_down :
+        (queue_count_low[LOW_W] ? queue_count_high_up : queue_count_high),
+    queue_count_low[LOW_W-1:0]
+  };
   assign queue_count_next = err_enq_full ? COUNT_MAX : queue_count_sum;
 
   // the overflow from the low bits alone, since the change is at most 5
