@@ -1485,13 +1485,14 @@ already qualified by ``ready`` from the input stage of ``slb_sch_alloc``.
      - 0
      - D\ :sub:`q`
 
-The count takes the enqueues on the queue, ``give_back`` and ``take`` in one
-16-bit sum that wraps.
-The change is at most +5, so the overflow is found from the low three bits of
-the count, their sum with the change, and whether the upper 13 bits are all
-ones.
-That test does not wait for the full sum, and it selects 65,535 and raises
-``err_enq_full``.
+The count takes the enqueues on the queue, ``give_back`` and ``take`` in a
+5-bit sum with the low three bits of the count.
+The change is -2 to +5, so that sum gives the low three bits of the new count
+and a carry or a borrow, which selects the upper 13 bits from the register's
+own copies plus one, minus one or unchanged.
+The enqueue ports therefore reach the count through a 5-bit adder alone.
+The overflow is found from the same low sum and whether the upper 13 bits are
+all ones, and it selects 65,535 and raises ``err_enq_full``.
 Packets returned by a cancel count as well, so a return that would carry the
 count past 65,535 is also an overflow event.
 
