@@ -36,6 +36,14 @@ function automatic slb_sch_base_test slb_sch_select_budget_test(string name, slb
       slb_sch_shaper_burst_one_test test = new(name, env, seed);
       return test;
     end
+    "sch_shaper_burst_floor": begin
+      slb_sch_shaper_burst_floor_test test = new(name, env, seed);
+      return test;
+    end
+    "sch_grant_rate_estimates": begin
+      slb_sch_grant_rate_estimates_test test = new(name, env, seed);
+      return test;
+    end
     default: return null;
   endcase
 endfunction
