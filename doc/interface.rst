@@ -1549,6 +1549,21 @@ A bucket is full after reset and stays full while disabled, so a shaper that
 is enabled starts full.
 The rates are of reported bytes plus overhead.
 
+A bucket loses what it would gain above BURST, so a shaper holds its rate
+only when BURST covers the gain from the pick that sees the bucket above
+zero to the clock in which that pick's charge lands.
+That takes 2 + H clocks, where H counts the clocks in which the candidate
+waits for a lane or a DWRR round picks nothing, and each clock adds at most
+RATE and the credits of three reports.
+With C the largest amount by which an estimate exceeds its packet's bytes
+plus OVERHEAD (zero when none does), the rate holds for a BURST of at least
+(2 + H) x (RATE + 3 x C) bytes and an estimate of at least RATE + 3 x C.
+H is zero for a strict-priority queue while at most two ports hold
+candidates, and one for a DWRR queue at the reset quantum whose estimate
+matches its packets, which gives 313 bytes at 400G.
+A smaller BURST gives a lower rate, and a BURST of zero never conforms, so
+its queue or port is never granted.
+
 Because the charge is made at issue, a pick can see a bucket or a deficit
 before the charge of the candidate issued in the same clock.
 A queue or a port can therefore be granted at most four packets beyond a
