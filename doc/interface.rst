@@ -1559,8 +1559,8 @@ With C the largest amount by which an estimate exceeds its packet's bytes
 plus OVERHEAD (zero when none does), the rate holds for a BURST of at least
 (2 + H) x (RATE + 3 x C) bytes and an estimate of at least RATE + 3 x C.
 H is zero for a strict-priority queue while at most two ports hold
-candidates, and one for a DWRR queue at the reset quantum whose estimate
-matches its packets, which gives 313 bytes at 400G.
+candidates, and one for a lone DWRR queue at the reset quantum with an
+estimate of 1,000 bytes and no credits, which gives 313 bytes at 400G.
 A smaller BURST gives a lower rate, and a BURST of zero never conforms, so
 its queue or port is never granted.
 
