@@ -3204,6 +3204,27 @@ test says otherwise.
      - at most 4
      - a burst of one packet, rates of 12 to 41 bytes a clock, reports 24 to
        29 clocks after the grant, 3,000 clocks per phase
+   * - ``sch_shaper_burst_floor``
+     - error of the rate against the programmed rate at the smallest burst
+       of the Shapers section and at a quarter of it, over 2,000 packets per
+       shaper, and the bytes that the cap cuts from a bucket computed from
+       the lanes by the Shapers rules and compared with the model's every
+       clock
+     - within 1 and no byte cut at the smallest burst, no grant at a burst of
+       zero; the quarter burst is printed
+     - a queue shaper on a strict-priority queue and a port shaper over two
+       DWRR queues at quantum 65,535 side by side, at 10 Gb/s, 100 Gb/s,
+       400 Gb/s and 255 bytes a clock, random lengths with an estimate above
+       the shortest, and a lone DWRR queue at the reset quantum with exact
+       1,000-byte estimates at two and three times the rate
+   * - ``sch_grant_rate_estimates``
+     - grants per clock of two ports over 6,000 clocks per pair of estimates
+     - 3.0 at estimates of 1,024 and 1,024, and a grant in every clock for a
+       port at 1,024; the other pairs are printed
+     - one backlogged DWRR queue on each of two ports at the reset quantum,
+       packets whose length plus OVERHEAD equals the estimate, at the pairs
+       1,538 and 1,538, 1,024 and 1,538, 1,024 and 1,024, and three random
+       pairs from 1,024 to 1,538
 
 .. list-table:: Functional tests
    :header-rows: 1
