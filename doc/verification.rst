@@ -928,7 +928,9 @@ the cycle watchdog, and survives when the test passes.
 A run that ends before the test prints its start line is not decided.
 When the row's text is no longer on its line but is on exactly one line of
 the file, the row runs there and the report gives the new line.
-When the text is on no line or on several, the row is reported as line gone.
+When it is on several, and on as many as in the file at the commit that
+added the row, the row runs on the one of the same rank among them.
+Otherwise the row is reported as line gone.
 A line gone, a build error, a wall-clock time-out of a build or a test, a
 catching test that fails on the unmutated copy and a survivor that is not
 waived each fail ``make mutants``.

@@ -33,7 +33,7 @@ if [ -z "$row" ]; then
   exit 1
 fi
 IFS=$'\t' read -r _ _ file line old new _ <<< "$row"
-at=$(locate "$file" "$line" "$old")
+at=$(locate "$file" "$line" "$old" "$(drawn_at "$table" "$id")")
 case "$at" in
   gone*)
     echo "mutant_equiv: $id: line gone, the text is on ${at#gone } lines of $file"

@@ -97,7 +97,7 @@ run_one() {
   if [ ! -f "$file" ]; then
     result "line gone, $file is missing"; return
   fi
-  at=$(locate "$file" "$line" "$old")
+  at=$(locate "$file" "$line" "$old" "$(drawn_at "$table" "$id")")
   case "$at" in
     "gone 0") result "line gone, the text is on no line of $file"; return ;;
     gone*) result "line gone, the text is on ${at#gone } lines of $file"; return ;;
@@ -139,7 +139,7 @@ ref_test() {
     echo fail > "$out/ref/$1.result"
   fi
 }
-export -f run_one field locate apply_row make_copy build_copy run_test seed_of ref_test block_of
+export -f run_one field locate holders drawn_at apply_row make_copy build_copy run_test seed_of ref_test block_of
 export root table out limit build_limit block test_list MUTANT_BUILD MUTANT_RUN
 
 if [ "${1:-}" = "--listed" ]; then
