@@ -7,6 +7,7 @@ dv/sch/tests/slb_sch_dwrr_shares_test.sv
 dv/sch/tests/slb_sch_dwrr_min_quantum_test.sv
 dv/sch/tests/slb_sch_reset_values_test.sv
 dv/sch/tests/slb_sch_shaper_rates_test.sv
+dv/sch/tests/slb_sch_bucket_tracker.sv
 dv/sch/tests/slb_sch_shaper_burst_one_test.sv
 dv/sch/tests/slb_sch_shaper_burst_floor_test.sv
 dv/sch/tests/slb_sch_grant_rate_estimates_test.sv

@@ -27,12 +27,8 @@ class slb_sch_shaper_burst_floor_test extends slb_sch_budget_base_test;
     longint end_clock;
     longint bytes;
 
-    // the bucket by the rules, from the lanes, and what its cap cut in the window
+    // what the cap of the bucket by the rules cut in the window
     int estimate;
-    longint bucket;
-    longint corr_now;
-    longint corr_last;
-    longint corr_before;
     longint lost;
     longint model_next;
     bit model_read;
@@ -40,12 +36,14 @@ class slb_sch_shaper_burst_floor_test extends slb_sch_budget_base_test;
   } job_t;
 
   job_t jobs[2];
+  slb_sch_bucket_tracker trackers[2];
   bit counting;
   bit [23:0] phase_rate;
 
   function new(string name, slb_sch_env env, int unsigned seed);
     super.new(name, env, seed);
     watchdog_clocks = 300000;
+    foreach (trackers[j]) trackers[j] = new();
     rates[0] = gbps_rate(10.0);
     rates[1] = gbps_rate(100.0);
     rates[2] = gbps_rate(400.0);
@@ -81,27 +79,19 @@ class slb_sch_shaper_burst_floor_test extends slb_sch_budget_base_test;
   virtual function void report_seen(int queue, int bytes, bit discard, longint clock);
     if (!counting || discard) return;
     for (int j = 0; j < 2; j++)
-      if (owns(j, queue)) jobs[j].corr_now += longint'(bytes) + longint'(overhead) - longint'(jobs[j].estimate);
+      if (owns(j, queue)) trackers[j].report(longint'(bytes) + longint'(overhead) - longint'(jobs[j].estimate));
   endfunction
 
-  // Grants on the lanes at this clock were issued at the clock before, and
-  // reports presented two clocks ago were applied then, so both are in the
-  // update into this clock.
   virtual function void clock_seen(longint clock);
     if (!counting) return;
     for (int j = 0; j < 2; j++) begin
-      longint charge = jobs[j].corr_before;
-      longint cap = longint'(jobs[j].burst) <<< 16;
+      longint estimates = 0;
+      longint cut;
       foreach (env.qm.last_grants[i])
-        if (owns(j, env.qm.last_grants[i].queue) && !env.qm.last_grants[i].discard) charge += longint'(jobs[j].estimate);
-      jobs[j].bucket += longint'(phase_rate) - (charge <<< 16);
-      if (jobs[j].bucket > cap) begin
-        if (jobs[j].seen > jobs[j].skip && jobs[j].end_clock == 0) jobs[j].lost += jobs[j].bucket - cap;
-        jobs[j].bucket = cap;
-      end
-      jobs[j].corr_before = jobs[j].corr_last;
-      jobs[j].corr_last = jobs[j].corr_now;
-      jobs[j].corr_now = 0;
+        if (owns(j, env.qm.last_grants[i].queue) && !env.qm.last_grants[i].discard)
+          estimates += longint'(jobs[j].estimate);
+      cut = trackers[j].step(phase_rate, estimates, jobs[j].burst);
+      if (jobs[j].seen > jobs[j].skip && jobs[j].end_clock == 0) jobs[j].lost += cut;
     end
   endfunction
 
@@ -115,9 +105,9 @@ class slb_sch_shaper_burst_floor_test extends slb_sch_budget_base_test;
       for (int j = 0; j < 2; j++) begin
         if (jobs[j].model_read) begin
           jobs[j].compared++;
-          if (jobs[j].bucket != jobs[j].model_next && !failed)
+          if (trackers[j].bucket != jobs[j].model_next && !failed)
             fail($sformatf("%s bucket of the test %0d differs from the model's %0d at clock %0d", kind(j),
-                           jobs[j].bucket, jobs[j].model_next, now()));
+                           trackers[j].bucket, jobs[j].model_next, now()));
         end
         jobs[j].model_next = jobs[j].port_shaper ? sb.model.port_bucket(jobs[j].port) :
             sb.model.queue_bucket(jobs[j].queues[0]);
@@ -147,10 +137,7 @@ class slb_sch_shaper_burst_floor_test extends slb_sch_budget_base_test;
       jobs[j].bytes = 0;
       jobs[j].end_clock = 0;
       jobs[j].estimate = estimate;
-      jobs[j].bucket = longint'(burst) <<< 16;
-      jobs[j].corr_now = 0;
-      jobs[j].corr_last = 0;
-      jobs[j].corr_before = 0;
+      trackers[j].start(burst);
       jobs[j].lost = 0;
       jobs[j].model_read = 0;
       jobs[j].compared = 0;

@@ -12,11 +12,7 @@ class slb_sch_shaper_burst_one_test extends slb_sch_budget_base_test;
     bit [23:0] rate;
     int burst;
 
-    // the bucket by the rules of the specification, from the lanes
-    longint bucket;
-    longint corr_now;
-    longint corr_last;
-    longint corr_before;
+    // packets granted while the bucket by the rules is at zero or below
     int run;
     int worst_run;
 
@@ -29,6 +25,7 @@ class slb_sch_shaper_burst_one_test extends slb_sch_budget_base_test;
   } job_t;
 
   job_t jobs[2];
+  slb_sch_bucket_tracker trackers[2];
   bit tracking;
   bit exact;
   int length = 64;
@@ -40,6 +37,7 @@ class slb_sch_shaper_burst_one_test extends slb_sch_budget_base_test;
   function new(string name, slb_sch_env env, int unsigned seed);
     super.new(name, env, seed);
     watchdog_clocks = 40000;
+    foreach (trackers[j]) trackers[j] = new();
   endfunction
 
   function bit owns(int j, int queue);
@@ -53,13 +51,13 @@ class slb_sch_shaper_burst_one_test extends slb_sch_budget_base_test;
   virtual function void report_seen(int queue, int bytes, bit discard, longint clock);
     if (!tracking || discard) return;
     for (int j = 0; j < 2; j++)
-      if (owns(j, queue)) jobs[j].corr_now += longint'(bytes + overhead - jobs[j].estimate[queue]);
+      if (owns(j, queue)) trackers[j].report(longint'(bytes + overhead - jobs[j].estimate[queue]));
   endfunction
 
   virtual function void clock_seen(longint clock);
     if (!tracking) return;
     for (int j = 0; j < 2; j++) begin
-      longint charge = jobs[j].corr_before;
+      longint estimates = 0;
       int issued = 0;
       longint bytes = 0;
       real level;
@@ -67,21 +65,15 @@ class slb_sch_shaper_burst_one_test extends slb_sch_budget_base_test;
         slb_sch_grant grant = env.qm.last_grants[i];
         if (!owns(j, grant.queue) || grant.discard) continue;
         issued++;
-        charge += jobs[j].estimate[grant.queue];
+        estimates += jobs[j].estimate[grant.queue];
         bytes += grant.bytes + overhead;
       end
 
-      // grants on the lanes at this clock were issued at the clock before, and
-      // reports presented two clocks ago were applied then
-      jobs[j].bucket += longint'(jobs[j].rate) - charge * 65536;
-      if (jobs[j].bucket > longint'(jobs[j].burst) * 65536) jobs[j].bucket = longint'(jobs[j].burst) * 65536;
-      if (jobs[j].bucket <= 0) begin
+      void'(trackers[j].step(jobs[j].rate, estimates, jobs[j].burst));
+      if (trackers[j].bucket <= 0) begin
         jobs[j].run += issued;
         if (jobs[j].run > jobs[j].worst_run) jobs[j].worst_run = jobs[j].run;
       end else jobs[j].run = 0;
-      jobs[j].corr_before = jobs[j].corr_last;
-      jobs[j].corr_last = jobs[j].corr_now;
-      jobs[j].corr_now = 0;
 
       // the most that any run of clocks sent beyond burst plus rate times clocks
       jobs[j].sent += bytes;
@@ -126,10 +118,7 @@ class slb_sch_shaper_burst_one_test extends slb_sch_budget_base_test;
 
     // both buckets are full and idle here
     for (int j = 0; j < 2; j++) begin
-      jobs[j].bucket = longint'(jobs[j].burst) * 65536;
-      jobs[j].corr_now = 0;
-      jobs[j].corr_last = 0;
-      jobs[j].corr_before = 0;
+      trackers[j].start(jobs[j].burst);
       jobs[j].run = 0;
       jobs[j].worst_run = 0;
       jobs[j].sent = 0;
