@@ -173,7 +173,7 @@ def main():
         for (first, last), (slack, start, end) in sorted(stages.items(), key=lambda item: item[1][0]):
             print(f"    {first:>3} -> {last:<3} {slack:9.1f}  {start}  ->  {end}")
 
-    # paths that start at an input port, whatever their worst start per endpoint
+    # each endpoint's worst path from an input port
     inputs = []
     for line in read(folder, "inputs.txt").splitlines():
         if not line.startswith("Endpoint"):
