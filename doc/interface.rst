@@ -570,9 +570,9 @@ A frame is the sequence of beats up to and including the beat with
 interleaved.
 The first beat taken after ``ready`` rises starts a frame.
 
-The port takes packed frames only: in every frame the bytes with
-``rx_tkeep`` set come first, so null bytes may only follow its last data
-byte, and beats with no byte set may end it.
+The port takes packed frames only.
+In every frame the bytes with ``rx_tkeep`` set come first, so null bytes may
+only follow its last data byte, and beats with no byte set may end it.
 A frame with a null byte before a data byte is not supported.
 Byte *i* of a frame is ``rx_tdata[8*(i mod 8) +: 8]`` of its beat *i* / 8,
 whatever ``rx_tkeep`` says.
