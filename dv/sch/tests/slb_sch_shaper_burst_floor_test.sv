@@ -120,7 +120,12 @@ class slb_sch_shaper_burst_floor_test extends slb_sch_budget_base_test;
   // above zero by at most RATE plus a credit on every report lane, and its
   // charge lands two updates later, so the bucket can gain that twice before.
   function int burst_floor(bit [23:0] rate, int credit);
-    return (2 * int'(rate) + 65535) / 65536 + 2 * report_lanes * credit;
+    return rates_up(2, rate) + 2 * report_lanes * credit;
+  endfunction
+
+  // whole bytes of a number of RATEs, rounded up
+  function int rates_up(int count, bit [23:0] rate);
+    return (count * int'(rate) + 65535) / 65536;
   endfunction
 
   task wait_drained();
@@ -278,8 +283,8 @@ class slb_sch_shaper_burst_floor_test extends slb_sch_budget_base_test;
     bit [23:0] rate = 24'hFF0000;
     int estimate = 1000;
     int bytes = estimate - 24;
-    int two = (2 * int'(rate) + 65535) / 65536;
-    int three = (3 * int'(rate) + 65535) / 65536;
+    int two = rates_up(2, rate);
+    int three = rates_up(3, rate);
     string setting = "0xFF0000, DWRR at the reset quantum, exact estimate 1000";
 
     set_overhead(24);
