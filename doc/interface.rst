@@ -1561,8 +1561,8 @@ plus OVERHEAD (zero when none does), the rate holds for a BURST of at least
 H is zero for a strict-priority queue while at most two ports hold
 candidates, and one for a lone DWRR queue at the reset quantum with an
 estimate of 1,000 bytes and no credits, which gives 313 bytes at 400G.
-A smaller BURST gives a lower rate, and a BURST of zero never conforms, so
-its queue or port is never granted.
+Below that BURST the rate can be lower, by what the cap takes, and a BURST
+of zero never conforms, so its queue or port is never granted.
 
 Because the charge is made at issue, a pick can see a bucket or a deficit
 before the charge of the candidate issued in the same clock.
