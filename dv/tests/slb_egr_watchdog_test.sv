@@ -94,6 +94,73 @@ class slb_egr_watchdog_test extends slb_egr_base_test;
     wait_clocks(10);
   endtask
 
+  // WD_LIMIT at both ends of its range, on a queue with cells that its partner pauses
+  task limit_ends();
+    localparam int PORT = 9;
+    localparam int TC = 2;
+    int q = PORT * num_prios + TC;
+    longint storms_before;
+    longint storm;
+    longint last;
+    bit [31:0] data;
+
+    // a limit of 0 storms at the first tick of the stall
+    set_watchdog(1, 0, 4, 0, 20);
+    adm_send(adm_item(1, TC, PORT, TC, 10));
+    // wait out the countdown of 480 that classes_apart left, so the stall meets the new WD_TICK
+    wait_clocks(480);
+    storms_before = sb.model.egress.storms_of_queue[q];
+    send_timed(pfc_one(PORT, TC, 65535), last);
+    while (sb.model.egress.storms_of_queue[q] == storms_before && now() < last + 40) @(env.sb.stepped);
+    storm = (sb.model.egress.storms_of_queue[q] != storms_before) ? now() : -1;
+    check(storm >= last + 2 && storm <= last + 5,
+          $sformatf("WD_LIMIT 0: storm at clock %0d (-1 for none by %0d), expected at the first tick, %0d to %0d",
+                    storm, last + 40, last + 2, last + 5));
+    if (storm >= 0) begin
+      expect_eligible(q, storm + 1, 0, "WD_LIMIT 0: paused in the clock after the storm");
+      expect_eligible(q, storm + 2, 1, "WD_LIMIT 0: recovering two clocks after the storm");
+    end
+    reg_read(entry_addr(REG_PAUSE_STATE, PORT), data);
+    check(data[TC] && data[8+TC],
+          $sformatf("WD_LIMIT 0: PAUSE_STATE %0d reads 0x%04h, expected class %0d paused and recovering", PORT,
+                    data[15:0], TC));
+
+    // end the stall with the watchdog off, so the next one starts from zero counts
+    send_timed(pfc_one(PORT, TC, 0), last);
+    expect_eligible(q, last + 3, 1, "WD_LIMIT 0: class after a time of zero");
+    rel_send(rel_item(1, TC, PORT, TC, 10));
+    reg_write(REG_WD_CFG, 0);
+    read_rx_stats();
+
+    // a limit of 0xFFFF storms at the 65,535th tick, one tick a clock
+    set_watchdog(1, 0, 0, 'hFFFF, 20);
+    adm_send(adm_item(1, TC, PORT, TC, 10));
+    wait_clocks(10);
+    storms_before = sb.model.egress.storms_of_queue[q];
+    send_timed(pfc_one(PORT, TC, 65535), last);
+    while (sb.model.egress.storms_of_queue[q] == storms_before && now() < last + 70000) @(env.sb.stepped);
+    storm = (sb.model.egress.storms_of_queue[q] != storms_before) ? now() : -1;
+    check(storm == last + 2 + 65534,
+          $sformatf("WD_LIMIT 0xFFFF: storm at clock %0d (-1 for none by %0d), expected at %0d, the 65,535th tick",
+                    storm, last + 70000, last + 2 + 65534));
+    if (storm >= 0) begin
+      expect_eligible(q, storm + 1, 0, "WD_LIMIT 0xFFFF: paused in the clock after the storm");
+      expect_eligible(q, storm + 2, 1, "WD_LIMIT 0xFFFF: recovering two clocks after the storm");
+    end
+
+    // restore the pause, the queue and the watchdog
+    wait_clocks(40);
+    send_timed(pfc_one(PORT, TC, 0), last);
+    expect_eligible(q, last + 3, 1, "WD_LIMIT 0xFFFF: class after a time of zero");
+    rel_send(rel_item(1, TC, PORT, TC, 10));
+    set_watchdog(0, 0, 480, 200, 200);
+    wait_clocks(10);
+    check(sb.model.egress.storms_of_queue[q] == storms_before + 1,
+          $sformatf("WD_LIMIT 0xFFFF: %0d storms in the stall, expected 1",
+                    sb.model.egress.storms_of_queue[q] - storms_before));
+    read_rx_stats();
+  endtask
+
   virtual task body();
     int pg = IN_PORT * num_prios + PRIO;
     program_pg(IN_PORT, PRIO, 8, 400, 4000, 0, 7, 1, 1);
@@ -106,6 +173,7 @@ class slb_egr_watchdog_test extends slb_egr_base_test;
     traffic.hold_cells = 0;
     traffic.discard_percent = 0;
     classes_apart();
+    limit_ends();
     traffic.forget();
     traffic.start_scheduler();
     env.crd.speedup = 16;
