@@ -444,7 +444,10 @@ with assertions on.
        drop mode, no drop on the PG, every counter zero after the drain;
        before that, priority 3 packets in traffic classes 3 and 5 of a port
        whose partner pauses priority 3, where class 3 holds and storms and
-       class 5 stays eligible
+       class 5 stays eligible, and then a paused queue with cells at both
+       ends of WD_LIMIT, where a limit of 0 at a 4-clock tick storms at the
+       first tick of the stall and a limit of 0xFFFF with WD_TICK at 0
+       storms once, at the 65,535th tick, each storm followed by recovery
      - PFC watchdog, Egress credits and eligibility, DR-13
    * - ``egr_credit``
      - one priority borrowing 50 shared cells while another returns its 10
@@ -916,6 +919,8 @@ Planted faults
 
 ``dv/mutants/table.tsv`` holds the deliberate test bugs, one a row: file,
 line, old text, new text and the test that must catch it.
+Rows are drawn by ``dv/mutants/draw.py``, and a fault found outside a draw
+is appended by hand in the same form.
 ``make mutants`` (``dv/mutants/run.sh``) runs in the second simulator,
 which compiles a copy in seconds, so no copy needs a model build of its own.
 It first runs each catching test on an unmutated copy of the design.

@@ -19,7 +19,8 @@ TABLE = Path("dv/mutants/table.tsv")
 TOPS = {"engine": Path("rtl/slb_top.v"), "sch": Path("rtl/slb_sch_top.v")}
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "note"]
 TITLE = ("# deliberate test bugs, each applied to a copy of rtl/ by dv/mutants/run.sh; "
-         "rows are appended by dv/mutants/draw.py and never rewritten")
+         "rows are appended by dv/mutants/draw.py, or by hand for a fault found outside a draw, "
+         "and never rewritten")
 
 CONTROL_NAMES = re.compile(
     r"(valid|_en\b|_en_|enable|state|busy|xoff|xon|owed|pend|ready|_sel|clr|hit|take|fire|"
