@@ -94,6 +94,19 @@ class slb_egr_watchdog_test extends slb_egr_base_test;
     wait_clocks(10);
   endtask
 
+  // pauses a class that holds cells and gives the clock of its first storm, -1 when none comes within window
+  task stall(int port, int tc, int window, string label, output longint last, output longint storm);
+    int q = port * num_prios + tc;
+    longint storms_before = sb.model.egress.storms_of_queue[q];
+    send_timed(pfc_one(port, tc, 65535), last);
+    while (sb.model.egress.storms_of_queue[q] == storms_before && now() < last + window) @(env.sb.stepped);
+    storm = (sb.model.egress.storms_of_queue[q] != storms_before) ? now() : -1;
+    if (storm >= 0) begin
+      expect_eligible(q, storm + 1, 0, {label, ": paused in the clock after the storm"});
+      expect_eligible(q, storm + 2, 1, {label, ": recovering two clocks after the storm"});
+    end
+  endtask
+
   // WD_LIMIT at both ends of its range, on a queue with cells that its partner pauses
   task limit_ends();
     localparam int PORT = 9;
@@ -109,17 +122,10 @@ class slb_egr_watchdog_test extends slb_egr_base_test;
     adm_send(adm_item(1, TC, PORT, TC, 10));
     // wait out the countdown of 480 that classes_apart left, so the stall meets the new WD_TICK
     wait_clocks(480);
-    storms_before = sb.model.egress.storms_of_queue[q];
-    send_timed(pfc_one(PORT, TC, 65535), last);
-    while (sb.model.egress.storms_of_queue[q] == storms_before && now() < last + 40) @(env.sb.stepped);
-    storm = (sb.model.egress.storms_of_queue[q] != storms_before) ? now() : -1;
+    stall(PORT, TC, 40, "WD_LIMIT 0", last, storm);
     check(storm >= last + 2 && storm <= last + 5,
           $sformatf("WD_LIMIT 0: storm at clock %0d (-1 for none by %0d), expected at the first tick, %0d to %0d",
                     storm, last + 40, last + 2, last + 5));
-    if (storm >= 0) begin
-      expect_eligible(q, storm + 1, 0, "WD_LIMIT 0: paused in the clock after the storm");
-      expect_eligible(q, storm + 2, 1, "WD_LIMIT 0: recovering two clocks after the storm");
-    end
     reg_read(entry_addr(REG_PAUSE_STATE, PORT), data);
     check(data[TC] && data[8+TC],
           $sformatf("WD_LIMIT 0: PAUSE_STATE %0d reads 0x%04h, expected class %0d paused and recovering", PORT,
@@ -137,16 +143,10 @@ class slb_egr_watchdog_test extends slb_egr_base_test;
     adm_send(adm_item(1, TC, PORT, TC, 10));
     wait_clocks(10);
     storms_before = sb.model.egress.storms_of_queue[q];
-    send_timed(pfc_one(PORT, TC, 65535), last);
-    while (sb.model.egress.storms_of_queue[q] == storms_before && now() < last + 70000) @(env.sb.stepped);
-    storm = (sb.model.egress.storms_of_queue[q] != storms_before) ? now() : -1;
+    stall(PORT, TC, 70000, "WD_LIMIT 0xFFFF", last, storm);
     check(storm == last + 2 + 65534,
           $sformatf("WD_LIMIT 0xFFFF: storm at clock %0d (-1 for none by %0d), expected at %0d, the 65,535th tick",
                     storm, last + 70000, last + 2 + 65534));
-    if (storm >= 0) begin
-      expect_eligible(q, storm + 1, 0, "WD_LIMIT 0xFFFF: paused in the clock after the storm");
-      expect_eligible(q, storm + 2, 1, "WD_LIMIT 0xFFFF: recovering two clocks after the storm");
-    end
 
     // restore the pause, the queue and the watchdog
     wait_clocks(40);
